@@ -1,0 +1,61 @@
+Verification plan
+=================
+
+Expected values come from the transaction-level model ``dv/model/alb_model.py`` (Python and
+NumPy), written from the specification, or from an independent implementation; never from the
+design. Benches run with assertions on (``--assert``) and random initial state
+(``+verilator+rand+reset+2``) on fixed seeds.
+
+================= ====================================================================
+bench             what
+================= ====================================================================
+dv/tap            alb_tap alone: state table, reset by TMS and TRST*, IR, IDCODE, BYPASS,
+                  TDO timing, scan-length rule, result field, accept/target timing
+dv/xing           alb_xing alone, random clock ratios and synchronizer latency, traffic
+                  on both paths, resets and stopped TCK; exactly-once-or-dropped scoreboard
+dv/top            alb_lbist_mcu and alb_lbist_pad with chain models, driven over JTAG
+dv/model          model self-tests (polynomials primitive, LFSR and MISR algebra)
+dv/regs           sw/alb_lbist_regs.h against rtl/alb_defs.vh, both configurations
+================= ====================================================================
+
+JTAG task library
+-----------------
+
+``dv/jtag/alb_jtag_tasks.svh`` is included inside a bench module that declares
+``logic tck, tms, tdi, trst_n;`` and ``wire tdo;``. TDO is sampled at the rising edge.
+
+=============================================== ===============================================
+task                                            does
+=============================================== ===============================================
+jtag_init()                                     pins idle: tck 0, tms 1, tdi 0, trst_n 1
+jtag_set_half_period(int ns)                    TCK half period (default 25 ns, 20 MHz)
+jtag_clock(bit tms, bit tdi, output bit tdo)    one TCK cycle
+jtag_reset_tms()                                5 TCKs TMS high, then Run-Test/Idle
+jtag_reset_trst(int ns)                         TRST* low for ns, then Run-Test/Idle
+jtag_ir_scan(bit [4:0] ir, output bit [4:0] c)  Run-Test/Idle to Run-Test/Idle
+jtag_dr_scan(int len, din, output dout)         ``logic [JTAG_MAX_DR-1:0]`` (256), RTI to RTI
+jtag_dr_scan_cut(len, din, output dout,         shift only ``nshift`` bits, then Exit1 and
+int nshift, bit update)                         Update-DR (``update``) or back to TLR by TMS
+jtag_stop_tck(int ns)                           hold TCK low for ns (at any point of a scan via
+                                                ``jtag_stop_after_edges`` / ``jtag_stop_ns``)
+jtag_tms_walk(int n, int seed)                  n TCKs of random TMS and TDI
+jtag_goto(state)                                walk the shortest path to a TAP state
+=============================================== ===============================================
+
+Behavioural chain model
+-----------------------
+
+``dv/top/alb_tb_chain.sv``: chain c of length L in domain c mod NUM_DOMAINS, cells x[0..L-1],
+x[0] nearest ``chain_si``, x[L-1] drives ``chain_so``. On its domain's gated clock edge:
+
+* ``scan_en`` high: shift, ``x[i] <= x[i-1]``, ``x[0] <= chain_si``;
+* ``scan_en`` low (launch, capture): ``x[i] <= x[(i+1) mod L] ^ (x[i] & x[(i+2) mod L]) ^ k``,
+  with k = 1 when (c + i) mod 3 = 0.
+
+Launch then capture gives the response F(F(load)). The model implements the same function.
+Each domain's clock is gated by a latch-based ICG model (``dv/top/alb_tb_icg.sv``).
+
+Cover points
+------------
+
+Listed with the tests that reach them in ``doc/design_review.rst`` and below as the suite grows.

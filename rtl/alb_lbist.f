@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/alb_sync.v
+rtl/alb_rst_sync.v
+rtl/alb_ram.v
+rtl/alb_tap.v
+rtl/alb_xing.v
+rtl/alb_prpg.v
+rtl/alb_seq.v
+rtl/alb_cmp.v
+rtl/alb_diag.v
+rtl/alb_lbist.v

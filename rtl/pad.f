@@ -1,0 +1,2 @@
+-f rtl/alb_lbist.f
+rtl/alb_lbist_pad.v
