@@ -6,16 +6,27 @@ module alb_rst_sync (
     output wire rst_n
 );
 
-  reg [1:0] sync_reg;
+  // Two separate flops: the second drives asynchronous resets, so it must not share a vector
+  // with the metastable first stage.
+  reg meta_reg;
+  reg sync_reg;
 
   always @(posedge clk or negedge arst_n) begin
     if (!arst_n) begin
-      sync_reg <= 2'b00;
+      meta_reg <= 1'b0;
     end else begin
-      sync_reg <= {sync_reg[0], 1'b1};
+      meta_reg <= 1'b1;
     end
   end
 
-  assign rst_n = sync_reg[1];
+  always @(posedge clk or negedge arst_n) begin
+    if (!arst_n) begin
+      sync_reg <= 1'b0;
+    end else begin
+      sync_reg <= meta_reg;
+    end
+  end
+
+  assign rst_n = sync_reg;
 
 endmodule
