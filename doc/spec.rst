@@ -238,8 +238,9 @@ Three paths, nothing else crosses.
   ``ack`` follows ``req_sync``; the next cycle pulses one write strobe for the target, with the
   payload held until the next capture.
 * The TLR flag is set asynchronously by TRST* and otherwise loads ``state_next == TLR``. ``req``
-  resets to 0 only on a falling edge at which the TLR flag has been high since the previous rising
-  edge, so at least one clk period after the flag rose.
+  resets to 0 only on a falling edge at which the TLR flag is high and was already high at the
+  previous rising edge, so at least one clk period after the flag rose and while the clk side is
+  adopting. A one-TCK visit to Test-Logic-Reset leaves ``req`` alone (ack already equals it).
 * The clk side adopts (``ack = req_sync``, no strobe) while the synchronized TLR flag is high and
   for 3 cycles after it falls, and during clk reset and for 3 cycles after its release.
 * A TLR seen on the clk side sets the access flag TAP_RESET: a TAP reset may have swallowed an
@@ -250,7 +251,10 @@ Three paths, nothing else crosses.
   and capture, 1 strobe); the requirement is 8.
 
 **Status path, clk to TCK.** The mirror image. The clk side loads the live status word into a held
-snapshot and toggles ``s_req`` whenever the previous one is acknowledged. The TCK side, on a
+snapshot and toggles ``s_req`` whenever the previous one is acknowledged, but not during clk reset,
+nor while the synchronized TLR flag is high, nor for 3 cycles after either. During clk reset
+``s_req`` holds, except that in Test-Logic-Reset with nothing outstanding (``s_req ==
+s_ack_sync``) it returns to 0, which gives it a known value after power-up. The TCK side, on a
 request, copies the snapshot into the register STATUS and DIAG capture from, and acknowledges.
 In Test-Logic-Reset it adopts (``s_ack = s_req_sync``, no copy). A stopped TCK freezes the copy.
 
@@ -346,8 +350,9 @@ Compaction
   (after the unload of N - 1) is compared in COMPARE with the final expected register if loaded.
 * Failing window: the run keeps the last loaded checkpoint m that matched before the first loaded
   mismatch j. FAIL reports checkpoint j with win_first = (m + 1) x 2^k (0 if none) and win_last =
-  (j + 1) x 2^k - 1. A final mismatch with no checkpoint mismatch reports fail_final with win_last
-  = N - 1.
+  (j + 1) x 2^k - 1. A final mismatch with no checkpoint mismatch reports fail_final (fail_ckpt
+  0) with win_last = N - 1. Expectations that contradict each other (a final that differs from a
+  matching checkpoint taken after pattern N - 1) give an empty window, win_first > win_last.
 * An unknown MISR bit compares as a mismatch (four-state simulation gives FAIL, never PASS or X).
 
 Chain flush
@@ -372,11 +377,14 @@ polarity r shows ``o(t) = b_{t-L} ^ inv_c(pass of t-L) ^ r``.
   is n_c - 2 (0 if none).
 * Pass-0 check: o_c(n_c + 1 .. n_c + 8) follow the sequence (bits b_3 .. b_10, XOR r_c).
 * Polarity check s: the 8 samples at t = T_s + MAX + 2 .. T_s + MAX + 9 (T_s = start of pass s)
-  equal ``b_{t-L_c} ^ inv_c(s) ^ r_c``; any two chains differ in some pass, so a bridge or a cell
-  that takes a neighbour chain's bit is found.
+  equal ``b_{t-L_c} ^ inv_c(s) ^ r_c`` with L_c = n_c - 2, the measured length; any two chains
+  differ in some pass, so a bridge or a cell that takes a neighbour chain's bit is found.
+* Range: lengths up to MAX + 15 are measured. A chain 16 or more cells over MAX never shows its
+  first 1 in pass 0 and reads STUCK0 (or the code its old contents give); it is reported as an
+  error either way.
 
 Per chain the first that holds, in this order, is its code: STUCK0 (every pass-0 sample 0), STUCK1
-(every pass-0 sample 1), INVERTED (r_c = 1), LONG (n_c > L + 2 or none), BAD_SEQUENCE (a check
+(every pass-0 sample 1), INVERTED (r_c = 1), LONG (n_c > L + 2), BAD_SEQUENCE (a check
 bit wrong), SHORT (n_c - 2 < L). The lowest-numbered chain with a code gives the run's error.
 
 Errors, access flags, verdict
@@ -408,4 +416,5 @@ code error          cause
   with the mask table and every expected entry; nothing else clears them. RUN with any set ends
   in ERROR ACCESS.
 * Verdict at DONE: ERROR if an error code is set; else FAIL if a loaded expectation mismatched;
-  else PASS if any expectation was loaded; else NONE.
+  else PASS if at least one loaded expectation was compared in the run (a loaded checkpoint the
+  run never reaches is not compared); else NONE.
