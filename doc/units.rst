@@ -73,15 +73,15 @@ port             dir  meaning
 wr_config        in   CONFIG strobe; applied when not run_active
 wr_control       in   CONTROL strobe (RUN, STOP, CLEAR bits of wr_payload)
 wr_payload       in
-cfg_patterns ..  out  reg, the CONFIG register fields: cfg_patterns, cfg_seed, cfg_poly,
-                      cfg_chain_len, cfg_div (field), cfg_klog, cfg_settle (field)
+cfg_patterns ..  out  reg, the CONFIG register fields other units read: cfg_patterns, cfg_seed,
+                      cfg_poly, cfg_chain_len, cfg_klog (divider and settle stay inside)
 cfg_applied      out  comb, wr_config & ~run_active (clears mask table, expected, access flags)
 state            out  reg, ST_*
 run_active       out  state in CHECK .. ABORT
 run_start        out  pulse, first cycle of CHECK
 clear_cmd        out  pulse, a CLEAR was accepted
 check_fail       out  pulse, CHECK found check_err != 0 (alb_diag records the code)
-abort            out  pulse, first cycle of ABORT (alb_diag records ABORTED)
+run_abort        out  pulse, first cycle of ABORT (alb_diag records ABORTED)
 run_done         out  pulse, first cycle of DONE (alb_diag sets the verdict)
 prpg_load        out  pulse in CHECK: LFSR takes cfg_seed
 pattern_shift    out  reg, high in the shift-pulse cycles of LOAD and SHIFT
@@ -151,7 +151,9 @@ alb_diag (clk)
 ============================ ==== ==========================================================
 port                         dir  meaning
 ============================ ==== ==========================================================
-cfg_* (all fields)           in   for the checks
+cfg_patterns, cfg_seed,       in   for the checks
+cfg_poly, cfg_chain_len,
+cfg_klog
 check_err                    out  reg, first failing check of the current configuration and
                                   access flags (ERR_NONE if none)
 flush_start, flush_phase,    in   from alb_seq
@@ -160,10 +162,12 @@ so_sample                    in   from alb_cmp
 flush_bits[NUM_CHAINS]       out  reg, flush bit of the current pulse cycle, per chain
 flush_done, flush_fail       out  pulse, after the last flush pulse's sample is evaluated
 state, run_start, clear_cmd, in   from alb_seq
-check_fail, abort, run_done,
+check_fail, run_abort,
+run_done,
 run_active, cfg_applied
 wr_config, wr_mask,          in   from alb_xing: access flags and the DIAG index
-wr_expect, wr_diag,
+wr_expect, wr_control,
+wr_diag,
 wr_payload, wr_lost_write,
 tap_reset
 mask_full_err                in   from alb_cmp

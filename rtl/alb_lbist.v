@@ -73,16 +73,14 @@ module alb_lbist #(
   wire [PRPG_W-1:0] cfg_seed;
   wire [PRPG_W-1:0] cfg_poly;
   wire [CHAIN_LEN_W-1:0] cfg_chain_len;
-  wire [DIV_W-1:0] cfg_div;
   wire [KLOG_W-1:0] cfg_klog;
-  wire [SETTLE_W-1:0] cfg_settle;
   wire cfg_applied;
   wire [STATE_W-1:0] state;
   wire run_active;
   wire run_start;
   wire clear_cmd;
   wire check_fail;
-  wire abort;
+  wire run_abort;
   wire run_done;
   wire prpg_load;
   wire pattern_shift;
@@ -198,16 +196,14 @@ module alb_lbist #(
       .cfg_seed(cfg_seed),
       .cfg_poly(cfg_poly),
       .cfg_chain_len(cfg_chain_len),
-      .cfg_div(cfg_div),
       .cfg_klog(cfg_klog),
-      .cfg_settle(cfg_settle),
       .cfg_applied(cfg_applied),
       .state(state),
       .run_active(run_active),
       .run_start(run_start),
       .clear_cmd(clear_cmd),
       .check_fail(check_fail),
-      .abort(abort),
+      .run_abort(run_abort),
       .run_done(run_done),
       .prpg_load(prpg_load),
       .pattern_shift(pattern_shift),
@@ -326,13 +322,14 @@ module alb_lbist #(
       .run_start(run_start),
       .clear_cmd(clear_cmd),
       .check_fail(check_fail),
-      .abort(abort),
+      .run_abort(run_abort),
       .run_done(run_done),
       .run_active(run_active),
       .cfg_applied(cfg_applied),
       .wr_config(wr_config),
       .wr_mask(wr_mask),
       .wr_expect(wr_expect),
+      .wr_control(wr_control),
       .wr_diag(wr_diag),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),

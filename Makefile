@@ -1,0 +1,94 @@
+# Alphecca-LBIST: lint, elab and test run in CI; synth runs outside it.
+
+CONFIGS := mcu pad
+BUILD ?= build
+VENV := $(BUILD)/venv
+PYTHON ?= $(VENV)/bin/python
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+
+RTL := $(wildcard rtl/*.v rtl/*.vh) rtl/alb_lbist.f rtl/mcu.f rtl/pad.f
+
+# Benches: assertions on, unknowns randomised (run with +verilator+rand+reset+2).
+SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/jtag -Idv/checkers
+
+# Python packages of the model and the tests, in a venv of the build folder.
+$(VENV)/.installed: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/python -m pip install -q --disable-pip-version-check -r dv/requirements.txt
+	touch $@
+
+.PHONY: all lint elab test sims demo synth clean
+
+all: lint elab test
+
+# ---------------------------------------------------------------- lint
+lint: $(addprefix lint-,$(CONFIGS))
+
+lint-%: $(RTL)
+	$(VERILATOR) --lint-only -Wall -f rtl/$*.f --top-module alb_lbist_$*
+	$(SLANG) -f rtl/$*.f --top alb_lbist_$* -Wextra --error-limit=0 -Werror
+
+# ---------------------------------------------------------------- elab
+# Yosys reads the whole design; check -assert fails on a combinational loop, an undriven or a
+# multiply driven net; the select fails on any latch that proc inferred.
+elab: $(addprefix elab-,$(CONFIGS))
+
+elab-%: $(RTL)
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -f rtl/$*.f --top alb_lbist_$*; \
+	  hierarchy -check -top alb_lbist_$*; proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
+
+# ---------------------------------------------------------------- simulation binaries
+TB_TOP := dv/top/tb_alb_top.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv
+TB_DEPS := $(RTL) $(wildcard dv/jtag/*.svh dv/checkers/*.sv dv/top/*.sv dv/tap/*.sv dv/xing/*.sv dv/xing/*.v)
+
+$(BUILD)/top_mcu/Vtb_alb_top: $(TB_DEPS)
+	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_MCU -Mdir $(BUILD)/top_mcu -f rtl/mcu.f $(TB_TOP) \
+	  --top-module tb_alb_top -o Vtb_alb_top
+
+$(BUILD)/top_pad/Vtb_alb_top: $(TB_DEPS)
+	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_PAD -Mdir $(BUILD)/top_pad -f rtl/pad.f $(TB_TOP) \
+	  --top-module tb_alb_top -o Vtb_alb_top
+
+$(BUILD)/top_one/Vtb_alb_top: $(TB_DEPS)
+	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_ONE -Mdir $(BUILD)/top_one -f rtl/alb_lbist.f $(TB_TOP) \
+	  --top-module tb_alb_top -o Vtb_alb_top
+
+SIMS := $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top
+
+sims: $(SIMS)
+
+# ---------------------------------------------------------------- test
+test: sims $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+demo: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/top -k mcu_pass -s
+
+clean:
+	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- synthesis and timing (outside CI)
+PDK_ROOT ?= /opt/pdk
+HD_LIB := $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
+LIB_SLOW := $(HD_LIB)/sky130_fd_sc_hd__ss_100C_1v60.lib
+LIB_FAST := $(HD_LIB)/sky130_fd_sc_hd__ff_n40C_1v95.lib
+
+synth: $(addprefix synth-,$(CONFIGS))
+
+synth-%: $(RTL) syn/synth.tcl syn/sta.tcl syn/alb_lbist.sdc
+	@mkdir -p $(BUILD)/synth
+	ALB_CFG=$* ALB_LIB=$(LIB_SLOW) ALB_OUT=$(BUILD)/synth \
+	  $(YOSYS) -q -l $(BUILD)/synth/$*.yosys.log -c syn/synth.tcl
+	for corner in slow fast; do \
+	  lib=$(LIB_SLOW); [ $$corner = fast ] && lib=$(LIB_FAST); \
+	  ALB_CFG=$* ALB_LIB=$$lib ALB_NETLIST=$(BUILD)/synth/$*.v \
+	    ALB_REPORT=$(BUILD)/synth/$*.$$corner.sta sta -no_init -exit syn/sta.tcl || exit 1; \
+	done
+	@grep -E "Chip area" $(BUILD)/synth/$*.stat
+	@for corner in slow fast; do echo "$* $$corner:"; grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/$*.$$corner.sta; done
