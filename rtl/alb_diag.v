@@ -48,7 +48,7 @@ module alb_diag #(
     fail_ckpt,
     win_first,
     win_last,
-    expect_loaded,
+    expect_compared,
     diag_ckpt_idx,
     diag_ckpt_sig,
     diag_ckpt_valid,
@@ -98,7 +98,7 @@ module alb_diag #(
   input wire [CKPT_IDX_W-1:0] fail_ckpt;
   input wire [PATTERN_W-1:0] win_first;
   input wire [PATTERN_W-1:0] win_last;
-  input wire expect_loaded;
+  input wire expect_compared;
   output wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   input wire [MISR_W-1:0] diag_ckpt_sig;
   input wire diag_ckpt_valid;
@@ -183,7 +183,7 @@ module alb_diag #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_loaded(expect_loaded),
+      .expect_compared(expect_compared),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
       .diag_ckpt_valid(diag_ckpt_valid),

@@ -49,7 +49,7 @@ module alb_diag_status #(
     fail_ckpt,
     win_first,
     win_last,
-    expect_loaded,
+    expect_compared,
     diag_ckpt_idx,
     diag_ckpt_sig,
     diag_ckpt_valid,
@@ -97,7 +97,7 @@ module alb_diag_status #(
   input wire [CKPT_IDX_W-1:0] fail_ckpt;
   input wire [PATTERN_W-1:0] win_first;
   input wire [PATTERN_W-1:0] win_last;
-  input wire expect_loaded;
+  input wire expect_compared;
   output wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   input wire [MISR_W-1:0] diag_ckpt_sig;
   input wire diag_ckpt_valid;
@@ -241,7 +241,7 @@ module alb_diag_status #(
         verdict_next = VERDICT_ERROR;
       end else if (cmp_fail) begin
         verdict_next = VERDICT_FAIL;
-      end else if (expect_loaded) begin
+      end else if (expect_compared) begin
         verdict_next = VERDICT_PASS;
       end else begin
         verdict_next = VERDICT_NONE;

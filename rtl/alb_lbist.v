@@ -109,7 +109,7 @@ module alb_lbist #(
   wire [CKPT_IDX_W-1:0] fail_ckpt;
   wire [PATTERN_W-1:0] win_first;
   wire [PATTERN_W-1:0] win_last;
-  wire expect_loaded;
+  wire expect_compared;
   wire mask_full_err;
   wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   wire [MISR_W-1:0] diag_ckpt_sig;
@@ -284,7 +284,7 @@ module alb_lbist #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_loaded(expect_loaded),
+      .expect_compared(expect_compared),
       .mask_full_err(mask_full_err),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
@@ -340,7 +340,7 @@ module alb_lbist #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_loaded(expect_loaded),
+      .expect_compared(expect_compared),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
       .diag_ckpt_valid(diag_ckpt_valid),
