@@ -247,8 +247,9 @@ Three paths, nothing else crosses.
   update already reported OK.
 * TCK stopped: a request in flight completes on the clk side; the TCK side sees the ack when TCK
   resumes. Nothing is delivered twice.
-* Latency, accepted Update-DR falling edge to the strobe: at most 4 clk cycles (2 sync, 1 detect
-  and capture, 1 strobe); the requirement is 8.
+* Latency, accepted Update-DR falling edge to the strobe: at most 5 clk cycles (up to 1 to the
+  first clk edge, 2 sync, 1 detect and capture, 1 strobe), one more if the first synchronizer flop
+  resolves late; the requirement is 8.
 
 **Status path, clk to TCK.** The mirror image. The clk side loads the live status word into a held
 snapshot and toggles ``s_req`` whenever the previous one is acknowledged, but not during clk reset,
@@ -288,8 +289,11 @@ code state       what happens
 ==== =========== ====================================================================
 
 * RUN is accepted in IDLE and DONE and ignored otherwise. It clears verdict, error code, chain,
-  phase, failing window, progress and the observed-checkpoint valid bits. CLEAR in IDLE or DONE
-  clears the same fields.
+  phase, failing window, progress and the observed-checkpoint and final valid bits. CLEAR in IDLE
+  or DONE clears verdict, error code, chain, phase and failing window; the observed checkpoints,
+  final signature, chain lengths and progress stay readable until the next RUN.
+* CHECK samples the check result no earlier than 2 cycles after the RUN strobe, so an access flag
+  set by the RUN bundle itself (LOST_WRITE) is seen.
 * STOP acts only in CHECK..COMPARE. ABORT drops every ``clk_en`` at once, then ``scan_en``, then
   ``lbist_active``; IDLE within 8 clk cycles of the STOP strobe.
 * CONFIG, MASK and EXPECT writes that arrive in CHECK..ABORT are not applied and set WRITE_BUSY;

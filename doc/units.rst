@@ -215,5 +215,7 @@ For each PRPG width it holds one packed constant of 64 chains x 24 bits, chain c
       8'd55, 8'd21, 8'd3  // chain 0
   };
 
-The model reads the same lines. Within a width the 64 tap sets are distinct and no two share two
-taps.
+The model reads the same lines. Within a width the 64 tap sets are distinct, no two share two
+taps, and under the default PRPG polynomial no chain's stream equals another's shifted by fewer
+than 2048 bits (with a sparse polynomial, taps {a, b, e} and {a-1, b-1, e-1} would give the same
+stream one bit apart). A user polynomial keeps the distinct phases but not that separation bound.

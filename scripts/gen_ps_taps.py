@@ -1,23 +1,48 @@
 #!/usr/bin/env python3
 # Writes rtl/alb_ps_taps.vh: phase-shifter tap sets {a, b, e} for 64 chains per PRPG width.
-# Fixed seed; within a width all sets are distinct and no two share two taps.
+# Fixed seed; within a width all sets are distinct, no two share two taps, and under the default
+# PRPG polynomial no chain's stream is another's shifted by fewer than MIN_SEPARATION bits.
 import pathlib
 import random
 
 CHAINS = 64
 WIDTHS = (32, 64)
 SEED = 0x41B5
+MIN_SEPARATION = 2048  # twice the longest shipped chain
+# Default PRPG polynomials of the Tcl layer (x^W implicit), as in the specification.
+DEFAULT_POLY = {32: 0xC0000401, 64: 0xB000000000000001}
+
+
+def shifted_masks(mask, width, poly, count):
+    """Masks over the LFSR state of the tap functional after 0 .. count-1 steps.
+
+    With s' = (s << 1) ^ (s[W-1] ? poly : 0), bit i of s' is s[i-1] ^ poly[i] s[W-1], so a
+    functional m over s' is the functional (m >> 1) ^ (parity(m & poly) << (W-1)) over s.
+    """
+    out = [mask]
+    for _ in range(count - 1):
+        top = bin(mask & poly).count("1") & 1
+        mask = (mask >> 1) | (top << (width - 1))
+        out.append(mask)
+    return out
 
 
 def tap_sets(width, rng):
+    poly = DEFAULT_POLY[width]
     sets = []
     used_pairs = set()
+    near = set()  # functionals within MIN_SEPARATION steps of an accepted chain, both ways
     while len(sets) < CHAINS:
         taps = tuple(sorted(rng.sample(range(width), 3), reverse=True))
         pairs = {(taps[0], taps[1]), (taps[0], taps[2]), (taps[1], taps[2])}
         if pairs & used_pairs:
             continue  # shares two taps with an earlier set
+        mask = (1 << taps[0]) | (1 << taps[1]) | (1 << taps[2])
+        orbit = shifted_masks(mask, width, poly, MIN_SEPARATION)
+        if mask in near or any(m in near for m in orbit):
+            continue  # a shifted copy of an earlier chain
         used_pairs |= pairs
+        near.update(orbit)
         sets.append(taps)
     return sets
 

@@ -5,9 +5,9 @@ set_clock_uncertainty 0.5 [all_clocks]
 
 # Asynchronous clocks: instead of a clock group (a false path would hide them), every path
 # between the domains is a held bundle, a Gray code or a synchronizer input, so each is bounded
-# to one period of the capturing clock with its clock skew ignored.
-set_max_delay -datapath_only -from [get_clocks tck] -to [get_clocks clk] 20.0
-set_max_delay -datapath_only -from [get_clocks clk] -to [get_clocks tck] 50.0
+# to one period of the capturing clock with its clock latency ignored.
+set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] 20.0
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] 50.0
 
 # Ports: 30% of the period outside the block.
 set_input_delay 6.0 -clock clk [get_ports {rst_n chain_so*}]

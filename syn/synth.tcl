@@ -16,5 +16,6 @@ hilomap -hicell sky130_fd_sc_hd__conb_1 HI -locell sky130_fd_sc_hd__conb_1 LO
 setundef -zero
 splitnets -ports
 opt_clean -purge
+autoname
 tee -o $out/$cfg.stat stat -liberty $lib
 write_verilog -noattr -noexpr $out/$cfg.v
