@@ -13,7 +13,7 @@ RTL := $(wildcard rtl/*.v rtl/*.vh) rtl/alb_lbist.f rtl/mcu.f rtl/pad.f
 
 # Benches: assertions on, unknowns randomised (run with +verilator+rand+reset+2).
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/jtag -Idv/checkers
+	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/jtag -Idv/top -Idv/checkers
 
 # Python packages of the model and the tests, in a venv of the build folder.
 $(VENV)/.installed: dv/requirements.txt
@@ -56,7 +56,7 @@ $(BUILD)/top_pad/Vtb_alb_top: $(TB_DEPS)
 	  --top-module tb_alb_top -o Vtb_alb_top
 
 $(BUILD)/top_one/Vtb_alb_top: $(TB_DEPS)
-	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_ONE -Mdir $(BUILD)/top_one -f rtl/alb_lbist.f $(TB_TOP) \
+	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_ONE -Mdir $(BUILD)/top_one -f rtl/pad.f $(TB_TOP) \
 	  --top-module tb_alb_top -o Vtb_alb_top
 
 SIMS := $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top
