@@ -410,7 +410,9 @@ def expected_status(cfg, patterns, klog, sigs, expected_ckpts, expected_final):
         status.update(verdict=VERDICT_FAIL, fail_final=1, win_last=patterns - 1,
                       win_first=(last_match + 1) * interval if last_match is not None else 0)
         return status
-    if expected_ckpts or expected_final is not None:
+    # PASS needs a compared expectation: a loaded checkpoint the run never reaches is not one.
+    reached = [j for j in expected_ckpts if j < patterns // interval]
+    if reached or expected_final is not None:
         status["verdict"] = VERDICT_PASS
     return status
 

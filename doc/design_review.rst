@@ -1,0 +1,98 @@
+Design review
+=============
+
+Two rounds. The architecture was reviewed before any design work by reviewers who had no part in it
+and got only the requirements and the plan; the refinements this specification adds (flush pass
+lengths, crossing reset rules, CONFIG as the run's copy, result field, run-control rules, unit
+timing contracts, verdict rule) were reviewed the same way. Unit designers and bench writers found
+the rest while working cases through the RTL. Every finding was worked through a concrete case.
+
+Severity: high = data corruption, hang, a good die reported failing or the reverse, a torn or
+repeated transfer; medium = a wrong report or lost diagnosis; low = cosmetic.
+
+Architecture
+------------
+
+=== ==== ============================================== ================================================ =============================================
+id  sev  failing case                                   fix                                              covered by
+=== ==== ============================================== ================================================ =============================================
+X1  high RUN delivered (req = ack = 1); a clk reset     clk side adopts (ack = req_sync, no strobe)      xing bench: clk reset after odd and even
+         resets the synchronizer and ack to 0; after    during clk reset and 3 cycles after; syn-        transfer counts and mid-transfer
+         release req_sync != ack delivers RUN again     chronizers are not reset                         (``test_xing``)
+X2  high TCK stopped, req = ack = 1; TRST* resets the   TLR flag set asynchronously by TRST*, loads      xing bench: TRST*-style flag with TCK
+         FSM but the TLR flag lags; on the first TCK    state_next == TLR; req resets only on a          stopped, then resumed (``test_xing``)
+         req falls with the flag and can win the race   falling edge where the flag was already high
+X3  high TRST* in the setup window of the Update-DR     accept and target latched on the rising edge     TAP bench: TRST* swept across the half cycle
+         falling edge tears the holding register load   in flops TRST* does not reset; the falling-edge  before the falling edge (``test_tap``)
+                                                        load uses only those
+X4  high Short MASK scan dropped, then a TMS reset      access flags on the clk side (LOST_WRITE carried top: ``mcu_mask_full`` (17 windows);
+         clears the TCK flag; RUN runs unmasked and a   in every bundle, WRITE_BUSY, MASK_FULL,          short MASK + TMS reset + RUN in the run-control
+         good die FAILs                                 TAP_RESET); RUN refused while any is set         cases
+X5  med  No TRST*: after a watchdog reset the clk side  trst_n is TRST* or the power-on reset            integration notes (spec "Clocks and resets")
+         ignores the path until a TLR
+X6  med  pad at 500 kHz TCK: progress changes between   two-sample rule only outside a run               slow-TCK progress case in the run-control
+         every two samples and never shows                                                               cases
+X7  med  TLR clears s_ack while the clk side rewrites   TCK side adopts in TLR                           xing bench: TLR during snapshot traffic
+         the snapshot; a changing word is copied                                                         (``test_xing``)
+S1  high SE rose in the cycle of the first shift pulse; SE changes only on a pulse-free edge and holds   top bench output monitor (every case);
+         far cells load functional data                 s cycles before every pulse, both sides          seq checker ``a_se_settled``
+S2  high STOP in DONE turns PASS into ERROR; STOP in    STOP only in CHECK..COMPARE; RUN in IDLE/DONE    run-control cases (STOP in DONE, STOP in IDLE
+         IDLE hides a later STUCK0                      clears the verdict; flags cleared only by CONFIG then RUN)
+S3  med  pad with a 64-bit seed field: 0x1_00000000     seed and polynomial fields PRPG_W wide           ``pad_zero_seed``; Tcl layer refuses a 33-bit
+         loads 0 and runs all-zero patterns                                                              seed (``test_tcl_fields``)
+S4  med  pad cannot hold the 16x16 fixture              8x8 instance, 189 cells in 4 x 64                fixture runs on pad
+S5  low  lock-up stage resamples the LFSR after an      lock-up stage reset and forced low outside       prpg checker on chain_si
+         abort; X after reset                           FLUSH, LOAD and SHIFT
+C1  high Scan-mux pin faults predicted PASS by a        verdict "not PASS" counts; the prediction        fault coverage and injection runs
+         capture-only model but caught by the flush     simulates the flush in shift mode
+C2  high Sticky flags cleared before CHECK              as X4 and S2                                     as X4 and S2
+C3  high Only the final loaded; N = 5000 with k = 8     lbist_expect takes the checkpoints; k =          ``mcu_bad_ckpt``, ``mcu_fail_ckpt``,
+         overruns the store; window wrong               ceil(log2(N / CKPT_DEPTH)); BAD_CKPT; window     ``mcu_fail_final``, ``pad_fail_ckpt_first``
+                                                        from the last loaded match
+C4  med  checkpoint 15 and the final share a word;      final in its own register; CKPT_DEPTH + 1 valid  ``mcu_pass_all_ckpts``, ``mcu_no_expect``
+         an unwritten word is compared                  bits; NONE with nothing loaded
+C5  med  1025- and 1033-cell chains misreported; an     MAX + 16 zeros, 16 spare shifts in pass 0,       chain cases (short, long, L + 9, inverting,
+         inverting cell reads STUCK1                    INVERTED, LONG rule                              stuck at first, middle, last cell)
+C6  med  a bridge or a cell taking a neighbour chain's  polarity passes                                  chain cases (bridge, neighbour copy)
+         bit passes the flush; the run FAILs
+C7  med  X tests pass vacuously                         random X stream in two-state, x in four-state;   X cases (Verilator and Icarus)
+                                                        compare gives FAIL on unknown
+C8  med  OpenOCD sleeps between polls; a harness that   clk runs freely, non-blocking socket poll        OpenOCD test (``test_ocd``)
+         advances clk per byte never finishes
+=== ==== ============================================== ================================================ =============================================
+
+This specification's refinements
+--------------------------------
+
+=== ==== ============================================== ================================================ =============================================
+id  sev  failing case                                   fix                                              covered by
+=== ==== ============================================== ================================================ =============================================
+R1  high Status path: a clk reset withdraws an s_req    s_req never changes except by a toggle after     xing bench: clk resets and TLR visits
+         toggle the TCK side has not acknowledged; the  its ack; in clk reset with the TLR flag high it  overlapping snapshot traffic (``test_xing``)
+         stale ack later lets the clk side reload the   returns to 0 only with nothing outstanding; no
+         snapshot while the TCK side copies it: torn    publish during reset, TLR or 3 cycles after
+         STATUS
+R2  high Config path: req cleared on the TLR flag alone xing bench: 1-TCK TLR visits at slow TCK         xing bench (``test_xing``)
+         after a one-TCK TLR visit falls after the clk  (req cleared only while the flag is high and
+         side's adopt window: RUN delivered twice       was high at the previous rising edge)
+R3  high Only checkpoint 5 loaded, never reached (k =   PASS needs a compared expectation                ``expect_compared`` in alb_cmp; case with an
+         8, N = 1000): PASS on any die                  (``expect_compared``)                            unreached checkpoint (not yet covered)
+R4  high LOST_WRITE carried only by the RUN bundle      alb_diag takes wr_control; CHECK samples 2       short EXPECT scan then RUN (not yet covered)
+         (EXPECT scan cut short, then RUN): never seen, cycles after the strobe
+         run gives PASS or NONE
+R5  med  Phase-shifter sets {a,b,e} and {a-1,b-1,e-1}   generator rejects sets closer than 2048 bits     ``scripts/gen_ps_taps.py`` (checked at
+         give the same stream one bit apart             under the default polynomial                     generation)
+R6  med  CLEAR claimed to clear checkpoint valid bits   CLEAR clears the STATUS fields only; observed    CLEAR in DONE case
+         that live in alb_cmp without a CLEAR input     data stays until RUN
+R7  med  Progress at clk reset mid-run: a multi-bit     accepted: one reading may be wrong until the     not covered (documented limit)
+         Gray step sampled in flight reads high once    status shows IDLE (architecture "The
+                                                        crossing"); two-sample rule always would break
+                                                        X6
+R8  low  Abort never reaches DONE, verdict stayed NONE  verdict ERROR set on the abort                   STOP-at-every-phase cases
+R9  low  n_c = 1 gives measured length -1               floored at 0                                     chain cases
+R10 low  CONTROL latency quoted as 4                    at most 5 clk (+1 metastability) from the        top: CONTROL latency target
+                                                        falling edge                                     (``TARGET control_latency``)
+R11 low  A chain 16 or 17 cells over MAX reads STUCK0   documented range (spec "Chain flush")            model test
+R12 low  fail_ckpt undefined on a FINAL fail; empty     fail_ckpt 0; contradictory expectations give an  model tests
+         window on contradictory expectations           empty window
+=== ==== ============================================== ================================================ =============================================
