@@ -59,7 +59,16 @@ $(BUILD)/top_one/Vtb_alb_top: $(TB_DEPS)
 	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_ONE -Mdir $(BUILD)/top_one -f rtl/pad.f $(TB_TOP) \
 	  --top-module tb_alb_top -o Vtb_alb_top
 
-SIMS := $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top
+# OpenOCD bench: remote_bitbang server in C over DPI, mcu top with chain models.
+OCD_TB := dv/ocd/tb_alb_ocd.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv dv/ocd/alb_rbb.c
+
+$(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/ocd/*.sv dv/ocd/*.c)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/ocd_mcu -f rtl/mcu.f $(OCD_TB) \
+	  --top-module tb_alb_ocd -o Vtb_alb_ocd
+
+SIMS := $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top \
+	$(BUILD)/ocd_mcu/Vtb_alb_ocd
 
 sims: $(SIMS)
 
@@ -78,6 +87,8 @@ PDK_ROOT ?= /opt/pdk
 HD_LIB := $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
 LIB_SLOW := $(HD_LIB)/sky130_fd_sc_hd__ss_100C_1v60.lib
 LIB_FAST := $(HD_LIB)/sky130_fd_sc_hd__ff_n40C_1v95.lib
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM := $(FLOW_HOME)/platforms/sky130hd
 
 synth: $(addprefix synth-,$(CONFIGS))
 
@@ -88,7 +99,8 @@ synth-%: $(RTL) syn/synth.tcl syn/sta.tcl syn/alb_lbist.sdc
 	for corner in slow fast; do \
 	  lib=$(LIB_SLOW); [ $$corner = fast ] && lib=$(LIB_FAST); \
 	  ALB_CFG=$* ALB_LIB=$$lib ALB_NETLIST=$(BUILD)/synth/$*.v \
-	    ALB_REPORT=$(BUILD)/synth/$*.$$corner.sta sta -no_init -exit syn/sta.tcl || exit 1; \
+	    ALB_REPORT=$(BUILD)/synth/$*.$$corner.sta ALB_PLATFORM=$(PLATFORM) \
+	    openroad -no_init -exit syn/sta.tcl > $(BUILD)/synth/$*.$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area" $(BUILD)/synth/$*.stat
 	@for corner in slow fast; do echo "$* $$corner:"; grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/$*.$$corner.sta; done

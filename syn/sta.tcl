@@ -1,6 +1,8 @@
-# OpenSTA timing of a synthesized configuration at one corner: sta syn/sta.tcl
-# Environment: ALB_CFG, ALB_LIB, ALB_NETLIST, ALB_REPORT.
+# Timing of a synthesized configuration at one corner, in OpenROAD (OpenSTA inside it).
+# Environment: ALB_CFG, ALB_LIB, ALB_NETLIST, ALB_REPORT, ALB_PLATFORM (sky130hd platform folder).
 set cfg $::env(ALB_CFG)
+read_lef $::env(ALB_PLATFORM)/lef/sky130_fd_sc_hd.tlef
+read_lef $::env(ALB_PLATFORM)/lef/sky130_fd_sc_hd_merged.lef
 read_liberty $::env(ALB_LIB)
 read_verilog $::env(ALB_NETLIST)
 link_design alb_lbist_$cfg
@@ -8,9 +10,13 @@ read_sdc syn/alb_lbist.sdc
 # Before placement the rst_n tree is one unbuffered net of a few thousand loads; place and route
 # buffers and times it. Here only data paths are timed.
 set_false_path -from [get_ports rst_n]
+# Buffer high-fanout nets as the place-and-route resizer would (no placement: wire load models).
+set_max_fanout 20 [current_design]
+repair_design
 set report $::env(ALB_REPORT)
 report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout} > $report
 report_checks -path_delay min -group_path_count 3 >> $report
+report_checks -path_delay max -format summary >> $report
 report_tns >> $report
 report_wns >> $report
 report_worst_slack -max >> $report
