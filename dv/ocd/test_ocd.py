@@ -1,0 +1,227 @@
+"""OpenOCD over remote_bitbang against the Verilator mcu bench: the Tcl layer's commands, with
+expected signatures from the model's command line and verdicts, windows and flush codes from the
+model, checked against the lbist_status and lbist_diag lines OpenOCD prints."""
+
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import pytest
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+import alb_model as model  # noqa: E402
+
+BUILD = Path(os.environ.get("ALB_BUILD", REPO / "build"))
+SIM = BUILD / "ocd_mcu" / "Vtb_alb_ocd"
+OCD_DIR = REPO / "dv" / "ocd"
+CFG = model.CONFIGS["mcu"]
+SIM_SEED = 7
+PORT_TIMEOUT_S = 20
+OPENOCD_TIMEOUT_S = 90
+SIM_EXIT_TIMEOUT_S = 10
+
+CHAIN_LEN = 12
+SEED = 0x9E3779B97F4A7C15
+BROKEN_CHAIN = 5  # given one cell too many by the bench
+
+
+def model_signatures(patterns, seed, klog, masks=(), shift_div=1):
+    """final, [checkpoints] from the model's command line."""
+    cmd = [sys.executable, str(REPO / "dv" / "model" / "alb_model.py"), "--config", "mcu",
+           "--patterns", str(patterns), "--seed", hex(seed), "--chain-len", str(CHAIN_LEN),
+           "--klog", str(klog)]
+    cmd += [f"--mask={c}:{first}:{last}" for c, first, last in masks]
+    out = subprocess.run(cmd, capture_output=True, text=True, timeout=60, check=True).stdout
+    final = None
+    ckpts = []
+    for line in out.splitlines():
+        words = line.split()
+        if words[0] == "final":
+            final = int(words[1], 16)
+        elif words[0] == "ckpt":
+            assert int(words[1]) == len(ckpts)
+            ckpts.append(int(words[2], 16))
+    assert final is not None, out
+    return final, ckpts
+
+
+def tcl_list(items):
+    return "{" + " ".join(str(i) for i in items) + "}"
+
+
+def status_line(status):
+    """The lbist_status line the Tcl layer prints for the model's STATUS compare fields."""
+    if status["verdict"] == model.VERDICT_PASS:
+        return "PASS"
+    if status["verdict"] == model.VERDICT_FAIL:
+        where = "FINAL" if status["fail_final"] else status["fail_ckpt"]
+        return f"FAIL patterns {status['win_first']}..{status['win_last']} checkpoint {where}"
+    return "NONE"
+
+
+def make_case(name, patterns, masks=(), expect_ckpts=True, corrupt_ckpt=None,
+              corrupt_final=False, shift_div=1, diag=False, stop=False):
+    """Tcl dict for ocd_test.tcl and the outcome the model predicts for it."""
+    klog = model.default_klog(CFG, patterns)  # the Tcl layer's default
+    final, ckpts = model_signatures(patterns, SEED, klog, masks)
+    flip = 1 | (1 << (CFG.misr_w - 1))
+    loaded_ckpts = dict(enumerate(ckpts)) if expect_ckpts else {}
+    if corrupt_ckpt is not None:
+        loaded_ckpts[corrupt_ckpt] ^= flip
+    loaded_final = final ^ flip if corrupt_final else final
+    sigs = model.Signatures(final=final, checkpoints=ckpts)
+    status = model.expected_status(CFG, patterns, klog, sigs, loaded_ckpts, loaded_final)
+    config = ["-patterns", patterns, "-seed", hex(SEED), "-chain_len", CHAIN_LEN,
+              "-shift_div", shift_div, "-settle", 4]
+    ckpt_words = [hex(loaded_ckpts[j]) if j in loaded_ckpts else "-" for j in range(len(ckpts))]
+    tcl = (f"{{name {name} config {tcl_list(config)} "
+           f"masks {tcl_list(tcl_list(['-chain', c, '-from', f, '-to', t]) for c, f, t in masks)} "
+           f"final {hex(loaded_final)} ckpts {tcl_list(ckpt_words)} diag {int(diag)}"
+           + (" stop 1}" if stop else "}"))
+    line = f"ERROR {model.ERR_NAMES[model.ERR_ABORTED]}" if stop else status_line(status)
+    return tcl, dict(line=line, final=final, ckpts=ckpts)
+
+
+def run_session(tmp_path, cases, refusals="", plusargs=()):
+    """Simulator plus one OpenOCD run; returns OpenOCD's output. Fails on any time-out."""
+    assert SIM.is_file(), f"simulator {SIM} not built"
+    port_file = tmp_path / "rbb_port"
+    params = tmp_path / "params.tcl"
+    params.write_text(f"set ALB_REPO {{{REPO}}}\n"
+                      f"set ALB_CASES {{\n" + "\n".join(cases) + "\n}\n"
+                      f"set ALB_REFUSALS {{\n{refusals}\n}}\n")
+    sim_log = open(tmp_path / "sim.log", "w")
+    sim = subprocess.Popen(
+        [str(SIM), f"+rbb_port_file={port_file}", "+verilator+rand+reset+2",
+         f"+verilator+seed+{SIM_SEED}", *plusargs],
+        cwd=tmp_path, stdout=sim_log, stderr=subprocess.STDOUT)
+    try:
+        deadline = time.monotonic() + PORT_TIMEOUT_S
+        while not port_file.exists():
+            assert sim.poll() is None, "simulator exited before listening"
+            assert time.monotonic() < deadline, "simulator did not write its port"
+            time.sleep(0.05)
+        port = int(port_file.read_text())
+        env = dict(os.environ, ALB_RBB_PORT=str(port))
+        try:
+            ocd = subprocess.run(
+                ["openocd", "-f", str(OCD_DIR / "alb_ocd.cfg"), "-f", str(params),
+                 "-f", str(OCD_DIR / "ocd_test.tcl")],
+                cwd=tmp_path, env=env, capture_output=True, text=True,
+                timeout=OPENOCD_TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            pytest.fail(f"openocd timed out after {OPENOCD_TIMEOUT_S} s")
+        output = ocd.stdout + ocd.stderr
+        (tmp_path / "openocd.log").write_text(output)
+        try:
+            sim_rc = sim.wait(timeout=SIM_EXIT_TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            pytest.fail("simulator did not end after OpenOCD quit")
+    finally:
+        if sim.poll() is None:
+            sim.kill()
+            sim.wait()
+        sim_log.close()
+    sim_text = (tmp_path / "sim.log").read_text()
+    assert ocd.returncode == 0, f"openocd exit {ocd.returncode}:\n{output[-3000:]}"
+    assert sim_rc == 0 and "rbb: quit" in sim_text, f"simulator exit {sim_rc}:\n{sim_text[-2000:]}"
+    assert "ocd_error" not in output and "ocd_timeout" not in output, output[-3000:]
+    return output
+
+
+def case_lines(output, name):
+    """OpenOCD's lbist_status and lbist_diag lines of one case."""
+    match = re.search(rf"^ocd_case {name}$(.*?)^ocd_end {name}$", output, re.S | re.M)
+    assert match, f"case {name} did not run:\n{output[-3000:]}"
+    lines = match.group(1).splitlines()
+    status = [ln.split(": ", 1)[1] for ln in lines if ln.startswith("lbist_status: ")]
+    diag = [ln.split(": ", 1)[1] for ln in lines if ln.startswith("lbist_diag: ")]
+    return status, diag
+
+
+def check_diag(diag, chains, final=None, ckpts=None):
+    want = [f"chain {c} length {length} {name}" for c, (length, name) in enumerate(chains)]
+    assert [d for d in diag if d.startswith("chain ")] == want
+    if ckpts is not None:
+        assert [d for d in diag if d.startswith("checkpoint ")] == \
+            [f"checkpoint {j} 0x{sig:016x}" for j, sig in enumerate(ckpts)]
+    if final is not None:
+        assert f"final 0x{final:016x}" in diag
+
+
+REFUSALS = """
+seed_65_bits {lbist_config -patterns 16 -seed 0x1_0000_0000_0000_0000}
+chain_32 {lbist_mask -chain 32 -from 0 -to 1}
+pad_seed_33_bits {lbist_select pad; lbist_config -patterns 16 -seed 0x1_0000_0000}
+"""
+
+
+def test_ocd_pass_fail(tmp_path):
+    masks = [(7, 0, 4095)]
+    pass_tcl, pass_exp = make_case("pass", 1000, masks, diag=True)
+    stop_tcl, stop_exp = make_case("stop", 1000, masks, stop=True)
+    ckpt_tcl, ckpt_exp = make_case("fail_ckpt", 1000, masks, corrupt_ckpt=5)
+    final_tcl, final_exp = make_case("fail_final", 200, expect_ckpts=False, corrupt_final=True,
+                                     shift_div=2)
+    assert pass_exp["line"] == "PASS"
+    assert ckpt_exp["line"].startswith("FAIL") and final_exp["line"].endswith("FINAL")
+    output = run_session(tmp_path, [pass_tcl, stop_tcl, ckpt_tcl, final_tcl], REFUSALS)
+
+    for name, exp in (("pass", pass_exp), ("stop", stop_exp), ("fail_ckpt", ckpt_exp),
+                      ("fail_final", final_exp)):
+        status, diag = case_lines(output, name)
+        assert status, f"{name}: no lbist_status line"
+        assert status[-1] == exp["line"], f"{name}: {status[-1]!r}, model {exp['line']!r}"
+        if name == "pass":
+            check_diag(diag, [(CHAIN_LEN, "OK")] * CFG.num_chains, pass_exp["final"],
+                       pass_exp["ckpts"])
+
+    assert re.search(r"^ocd_refused_during_run stop lbist_config: a run is active \(state "
+                     r"[A-Z_]+\); lbist_stop first$", output, re.M), output[-3000:]
+    refused = dict(re.findall(r"^ocd_refused (\S+) (.*)$", output, re.M))
+    assert "does not fit in 64 bits" in refused.get("seed_65_bits", ""), output[-2000:]
+    assert "out of range 0..31" in refused.get("chain_32", ""), output[-2000:]
+    assert "does not fit in 32 bits" in refused.get("pad_seed_33_bits", ""), output[-2000:]
+
+
+BROKEN = {
+    # one cell too many, from the bench's per-chain cell count: found by the first flush
+    "long": dict(plusargs=[f"+chain_cells_{BROKEN_CHAIN}={CHAIN_LEN + 1}"],
+                 chain={"len": CHAIN_LEN + 1}, phase="pre", break_pattern=None),
+    # the chain model's stuck-at on cell 0 from pattern 500 on: found by the flush after the run
+    "stuck_mid_run": dict(plusargs=[f"+chain{BROKEN_CHAIN}_stuck=0",
+                                    f"+chain{BROKEN_CHAIN}_break_pattern=500"],
+                          chain={"len": CHAIN_LEN, "stuck": 0, "stuck_cell": 0}, phase="post",
+                          break_pattern=500),
+}
+
+
+@pytest.mark.parametrize("kind", sorted(BROKEN))
+def test_ocd_broken_chain(kind, tmp_path):
+    broken = BROKEN[kind]
+    models = [{"len": CHAIN_LEN} for _ in range(CFG.num_chains)]
+    models[BROKEN_CHAIN] = broken["chain"]
+    flush = model.flush_codes(CFG, CHAIN_LEN, models)
+    bad = [(c, code) for c, (code, _) in enumerate(flush) if code]
+    assert bad, "the model sees no flush error"
+    chain, code = bad[0]
+    expected = f"ERROR {model.ERR_NAMES[code]} chain {chain} phase {broken['phase']}"
+
+    tcl, exp = make_case("broken", 1000, [(7, 0, 4095)], diag=True)
+    output = run_session(tmp_path, [tcl], plusargs=broken["plusargs"])
+    status, diag = case_lines(output, "broken")
+    assert status and status[-1] == expected, f"{status[-1:]!r}, model {expected!r}"
+    check_diag(diag, [(length, model.ERR_NAMES[code] if code else "OK")
+                      for code, length in flush])
+    if broken["break_pattern"] is not None:
+        # checkpoints taken before the break still match the model
+        interval = 1 << model.default_klog(CFG, 1000)
+        before = [j for j in range(len(exp["ckpts"]))
+                  if (j + 1) * interval <= broken["break_pattern"]]
+        assert before
+        for j in before:
+            assert f"checkpoint {j} 0x{exp['ckpts'][j]:016x}" in diag
