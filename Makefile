@@ -67,7 +67,41 @@ $(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/ocd/*.sv dv/ocd/*.c)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(BUILD)/ocd_mcu -f rtl/mcu.f $(OCD_TB) \
 	  --top-module tb_alb_ocd -o Vtb_alb_ocd
 
-SIMS := $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top \
+# Unit benches of alb_tap and alb_xing (the crossing bench uses a random-latency alb_sync model).
+UNIT_FLAGS := $(SIM_FLAGS) -Wno-ZERODLY
+TAP_SRC := rtl/alb_sync.v rtl/alb_rst_sync.v rtl/alb_tap.v dv/tap/tb_alb_tap.sv
+XING_SRC := dv/xing/alb_sync_rand.v rtl/alb_rst_sync.v rtl/alb_xing.v dv/xing/tb_alb_xing.sv
+
+$(BUILD)/tap_mcu/Vtb_alb_tap $(BUILD)/tap_pad/Vtb_alb_tap: $(BUILD)/tap_%/Vtb_alb_tap: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(UNIT_FLAGS) $(if $(filter pad,$*),+define+ALB_PAD) -Mdir $(BUILD)/tap_$* \
+	  $(TAP_SRC) --top-module tb_alb_tap -o Vtb_alb_tap
+
+$(BUILD)/xing_mcu/Vtb_alb_xing $(BUILD)/xing_pad/Vtb_alb_xing: $(BUILD)/xing_%/Vtb_alb_xing: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(UNIT_FLAGS) $(if $(filter pad,$*),+define+ALB_PAD) -Mdir $(BUILD)/xing_$* \
+	  $(XING_SRC) --top-module tb_alb_xing -o Vtb_alb_xing
+
+UNIT_SIMS := $(foreach c,mcu pad,$(BUILD)/tap_$(c)/Vtb_alb_tap $(BUILD)/xing_$(c)/Vtb_alb_xing)
+
+# Fixture benches, at the mcu (16x16, 32 x 12, 4 domains) and pad (8x8, 4 x 64, 1 domain) sizes.
+FX_RTL := dv/fixture/alb_fx_scan_cell.v dv/fixture/alb_fx_mul.v dv/fixture/alb_fx_top.v
+FX_MCU := -GWIDTH=16 -GNUM_CHAINS=32 -GCHAIN_LEN=12 -GNUM_DOMAINS=4
+FX_PAD := -GWIDTH=8 -GNUM_CHAINS=4 -GCHAIN_LEN=64 -GNUM_DOMAINS=1
+
+define fx_bench
+$$(BUILD)/fx_$(1)_$(2)/Vtb_fx_$(1): $$(FX_RTL) dv/fixture/tb_fx_$(1).sv dv/top/alb_tb_icg.sv
+	@mkdir -p $$(BUILD)
+	$$(VERILATOR) $$(SIM_FLAGS) $(3) -Mdir $$(BUILD)/fx_$(1)_$(2) $$(FX_RTL) dv/top/alb_tb_icg.sv \
+	  dv/fixture/tb_fx_$(1).sv --top-module tb_fx_$(1) -o Vtb_fx_$(1)
+endef
+$(eval $(call fx_bench,smoke,mcu,$(FX_MCU)))
+$(eval $(call fx_bench,smoke,pad,$(FX_PAD)))
+$(eval $(call fx_bench,shift,mcu,$(FX_MCU)))
+$(eval $(call fx_bench,shift,pad,$(FX_PAD)))
+FX_SIMS := $(foreach b,smoke shift,$(foreach c,mcu pad,$(BUILD)/fx_$(b)_$(c)/Vtb_fx_$(b)))
+
+SIMS := $(UNIT_SIMS) $(FX_SIMS) $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top \
 	$(BUILD)/ocd_mcu/Vtb_alb_ocd
 
 sims: $(SIMS)

@@ -253,11 +253,13 @@ Three paths, nothing else crosses.
 
 **Status path, clk to TCK.** The mirror image. The clk side loads the live status word into a held
 snapshot and toggles ``s_req`` whenever the previous one is acknowledged, but not during clk reset,
-nor while the synchronized TLR flag is high, nor for 3 cycles after either. During clk reset
-``s_req`` holds, except that in Test-Logic-Reset with nothing outstanding (``s_req ==
-s_ack_sync``) it returns to 0, which gives it a known value after power-up. The TCK side, on a
-request, copies the snapshot into the register STATUS and DIAG capture from, and acknowledges.
-In Test-Logic-Reset it adopts (``s_ack = s_req_sync``, no copy). A stopped TCK freezes the copy.
+nor while the synchronized TLR flag is high, nor for 3 cycles after either. In clk reset alone
+``s_req`` holds, so no request is withdrawn. While the TAP resets both handshake flops go to 0:
+the clk side clears ``s_req`` while the synchronized TLR flag is high, and the TCK side holds
+``s_ack`` at 0 and copies nothing in Test-Logic-Reset and for 4 rising edges after it, longer
+than that change takes to arrive. Both are then known after power-up, even from X. Otherwise the
+TCK side, on a request, copies the snapshot into the register STATUS and DIAG capture from, and
+acknowledges. A stopped TCK freezes the copy.
 
 **Progress.** Patterns done, Gray-coded in a clk register, one synchronizer per bit, converted to
 binary on the TCK side. It steps at most once per pattern (at least 5 clk cycles). It returns to

@@ -216,19 +216,15 @@ module alb_xing #(
   reg [STATUS_WORD_W-1:0] snapshot_reg;  // never reset, loads only on publish
   wire publish;
 
-  // No publish in the adopt window: while the TAP resets, s_req holds, so a power-up
-  // synchronizer state on the TCK side drains instead of starting a second transfer.
+  // No publish in the adopt window (clk reset, TLR, and 3 cycles after either).
   assign publish = !adopt && (s_req_reg == s_ack_sync);
 
+  // While the TAP resets, both handshake flops go to 0: the TCK side holds s_ack at 0 and copies
+  // nothing until TLR_HOLD_EDGES after Test-Logic-Reset, longer than this change takes to reach
+  // it. In clk reset alone s_req holds (publish is blocked), so no request is withdrawn.
   always @* begin
-    if (!rst_n) begin
-      // Hold an outstanding request (the TCK side may be copying); return to 0 only in TLR
-      // with nothing outstanding, which is an ordinary toggle.
-      if (!tlr_sync || (s_req_reg != s_ack_sync)) begin
-        s_req_next = s_req_reg;
-      end else begin
-        s_req_next = 1'b0;
-      end
+    if (tlr_sync) begin
+      s_req_next = 1'b0;
     end else if (publish) begin
       s_req_next = ~s_req_reg;
     end else begin
@@ -247,6 +243,8 @@ module alb_xing #(
   end
 
   // ================================================================ status path, TCK side
+  localparam integer TLR_HOLD_EDGES = 4;  // > 3 clk of flag lag + 2 TCK of s_req sync
+  localparam integer TLR_HOLD_W = 3;
   reg [STATUS_WORD_W-1:0] status_copy_reg;
   wire s_req_tck_sync;
 
@@ -258,10 +256,22 @@ module alb_xing #(
       .q  (s_req_tck_sync)
   );
 
+  reg [TLR_HOLD_W-1:0] tlr_hold_reg;  // rising edges left before copies resume after TLR
+
   always @(posedge tck) begin
     if (tlr) begin
-      s_ack_reg <= s_req_tck_sync;  // adopt: clearing s_ack could copy a changing snapshot
+      tlr_hold_reg <= TLR_HOLD_EDGES[TLR_HOLD_W-1:0];
+    end else if (tlr_hold_reg != {TLR_HOLD_W{1'b0}}) begin
+      tlr_hold_reg <= tlr_hold_reg - 1'b1;
+    end
+  end
+
+  always @(posedge tck) begin
+    if (tlr) begin
+      s_ack_reg <= 1'b0;
       status_copy_reg <= {STATUS_WORD_W{1'b0}};
+    end else if (tlr_hold_reg != {TLR_HOLD_W{1'b0}}) begin
+      s_ack_reg <= 1'b0;  // the clk side's s_req = 0 from TLR may still be in flight
     end else if (s_req_tck_sync != s_ack_reg) begin
       s_ack_reg <= s_req_tck_sync;
       status_copy_reg <= snapshot_reg;
