@@ -21,7 +21,7 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV)/bin/python -m pip install -q --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-.PHONY: all lint elab test sims demo synth clean
+.PHONY: all lint elab test fault sims demo synth clean
 
 all: lint elab test
 
@@ -68,7 +68,8 @@ $(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/ocd/*.sv dv/ocd/*.c)
 	  --top-module tb_alb_ocd -o Vtb_alb_ocd
 
 # Unit benches of alb_tap and alb_xing (the crossing bench uses a random-latency alb_sync model).
-UNIT_FLAGS := $(SIM_FLAGS) -Wno-ZERODLY
+# Loop unrolling limited: the benches' wide bit loops otherwise make minutes of C++.
+UNIT_FLAGS := $(SIM_FLAGS) -Wno-ZERODLY --unroll-count 4 --unroll-stmts 30
 TAP_SRC := rtl/alb_sync.v rtl/alb_rst_sync.v rtl/alb_tap.v dv/tap/tb_alb_tap.sv
 XING_SRC := dv/xing/alb_sync_rand.v rtl/alb_rst_sync.v rtl/alb_xing.v dv/xing/tb_alb_xing.sv
 
@@ -108,7 +109,11 @@ sims: $(SIMS)
 
 # ---------------------------------------------------------------- test
 test: sims $(VENV)/.installed
-	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv --ignore=dv/fault
+
+# Fault grading of the mcu fixture with kyupy (minutes): coverage after 4,096 patterns.
+fault: $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/fault
 
 demo: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/top -k mcu_pass -s
