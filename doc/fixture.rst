@@ -105,10 +105,10 @@ Cell names
 The kyupy model maps chain positions to the netlist's flops by k:
 
 ===================== ================================================= =========================
-cells                 RTL instance                                      flop in the Yosys netlist
+cells                 RTL instance                                      scan cell in the netlist  
 ===================== ================================================= =========================
-k < multiplier cells  ``alb_fx_top.u_mul.g_cell[k].u_cell``             ``u_mul.g_cell[k].u_cell.q_reg``
-pad cells             ``alb_fx_top.g_pad[k].u_cell``                    ``g_pad[k].u_cell.q_reg``
+k < multiplier cells  ``alb_fx_top.u_mul.g_cell[k].u_cell``             ``u_mul.g_cell[k].u_cell``      
+pad cells             ``alb_fx_top.g_pad[k].u_cell``                    ``g_pad[k].u_cell``      
 ===================== ================================================= =========================
 
 ``alb_fx_top`` also has the flat vectors ``cell_q[k]``, ``cell_si[k]`` and ``cell_clk[k]``
@@ -117,26 +117,18 @@ pad cells             ``alb_fx_top.g_pad[k].u_cell``                    ``g_pad[
 Netlist
 -------
 
-``read_slang`` flattens by default, and synthesis then folds the scan mux into an enable flop
-wherever the cell holds (``d = q``), so the scan-mux pins leave the fault list. The scan cell
-carries ``keep_hierarchy`` and is kept as a unit, as a library scan flop would be::
+``dv/fixture/netlist.ys`` (run by ``dv/model/alb_fixture.py`` into the build folder; the netlist
+is never committed) keeps each scan cell as one library cell ``alb_fx_sdff`` (one mux, one flop,
+as a library scan flop would be) and maps the logic with ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``
+to the cells of ``dv/fixture/alb_fx_gates.v``, so the same netlist runs in kyupy (a custom library
+entry ``DI=MUX21(d,si,se) q=DFF(DI,clk)``) and in Verilator. Scan cells keep their names,
+``u_mul.g_cell[k].u_cell`` and ``g_pad[k].u_cell``. Without the kept cell, synthesis folds the
+scan mux into an enable flop wherever a cell holds (``d = q``) and the scan-mux pins leave the
+fault list.
 
-  read_slang --best-effort-hierarchy dv/fixture/alb_fx_scan_cell.v dv/fixture/alb_fx_mul.v
-             dv/fixture/alb_fx_top.v --top alb_fx_top -GWIDTH=16 -GNUM_CHAINS=32
-             -GCHAIN_LEN=12 -GNUM_DOMAINS=4
-  synth -top alb_fx_top
-  setattr -mod -unset keep_hierarchy
-  flatten
-
-This gives one ``$_MUX_`` and one ``$_DFF_P_`` per cell. Measured with Yosys (``check -assert``
-clean, no latch; ``$scopeinfo`` not counted):
-
-====== ========= ========= ============== ==========================================
-config cells     $_DFF_P_  $_MUX_         without ``--best-effort-hierarchy``
-====== ========= ========= ============== ==========================================
-mcu    2623      384       702 (384 scan) 2238 cells: 383 $_DFFE_PP_, 1 $_DFF_P_
-pad    1042      256       415 (256 scan) 793 cells: 255 $_DFFE_PP_, 1 $_DFF_P_
-====== ========= ========= ============== ==========================================
+mcu: 2,234 cells, of which 384 ``alb_fx_sdff``, 318 ``mux2``, 688 ``nand2``, 475 ``xor2``, 317
+``and2``, 28 ``xnor2``, 17 ``or2``, 4 ``nor2``, 3 ``inv`` (Yosys 0.69; the fault names depend on
+the Yosys and ABC version).
 
 Verification
 ------------
@@ -152,4 +144,4 @@ Run on both configurations, in Icarus and in Verilator with random initial state
   map gives and the previous load leaves ``chain_so`` after CHAIN_LEN shifts; one capture pulse per
   domain changes no cell outside that domain and no input or pad cell.
 
-These benches are not yet part of ``make test``.
+Both benches run in ``make test`` (``dv/fixture/test_fixture_rtl.py``).
