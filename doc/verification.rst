@@ -13,9 +13,15 @@ dv/tap            alb_tap alone: state table, reset by TMS and TRST*, IR, IDCODE
                   TDO timing, scan-length rule, result field, accept/target timing
 dv/xing           alb_xing alone, random clock ratios and synchronizer latency, traffic
                   on both paths, resets and stopped TCK; exactly-once-or-dropped scoreboard
-dv/top            alb_lbist_mcu and alb_lbist_pad with chain models, driven over JTAG
-dv/model          model self-tests (polynomials primitive, LFSR and MISR algebra)
-dv/regs           sw/alb_lbist_regs.h against rtl/alb_defs.vh, both configurations
+dv/top            alb_lbist_mcu, alb_lbist_pad and a one-chain build with chain models,
+                  driven over JTAG; chain defects and X sources; run control
+dv/ocd            OpenOCD over remote_bitbang running the Tcl layer against alb_lbist_mcu
+dv/fixture        the multiplier fixture alone: products under stalls, scan path
+dv/model          model self-tests; the kyupy model of the fixture netlist
+dv/regs           the register header against rtl/alb_defs.vh, the Tcl layer against the
+                  header, both configurations
+dv/fault          fault grading of the mcu fixture with kyupy (``make fault``)
+dv/checkers       bound concurrent assertions on every unit, compiled into every bench
 ================= ====================================================================
 
 JTAG task library
