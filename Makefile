@@ -12,7 +12,9 @@ JOBS ?= $(shell nproc)
 RTL := $(wildcard rtl/*.v rtl/*.vh) rtl/alb_lbist.f rtl/mcu.f rtl/pad.f
 
 # Benches: assertions on, unknowns randomised (run with +verilator+rand+reset+2).
+# Loop unrolling is limited: the benches' wide bit loops otherwise make minutes of C++.
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
+	--unroll-count 4 --unroll-stmts 30 \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/jtag -Idv/top -Idv/checkers
 
 # Python packages of the model and the tests, in a venv of the build folder.
@@ -44,7 +46,10 @@ elab-%: $(RTL)
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
 
 # ---------------------------------------------------------------- simulation binaries
-TB_TOP := dv/top/tb_alb_top.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv
+# Bound checkers: compiled into every bench; binds to units a bench lacks are ignored.
+CHECKERS := $(addprefix dv/checkers/,alb_tap_checker.sv alb_xing_checker.sv alb_seq_checker.sv \
+	alb_prpg_checker.sv alb_cmp_checker.sv alb_binds.sv)
+TB_TOP := dv/top/tb_alb_top.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv $(CHECKERS)
 TB_DEPS := $(RTL) $(wildcard dv/jtag/*.svh dv/checkers/*.sv dv/top/*.sv dv/tap/*.sv dv/xing/*.sv dv/xing/*.v)
 
 $(BUILD)/top_mcu/Vtb_alb_top: $(TB_DEPS)
@@ -60,7 +65,8 @@ $(BUILD)/top_one/Vtb_alb_top: $(TB_DEPS)
 	  --top-module tb_alb_top -o Vtb_alb_top
 
 # OpenOCD bench: remote_bitbang server in C over DPI, mcu top with chain models.
-OCD_TB := dv/ocd/tb_alb_ocd.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv dv/ocd/alb_rbb.c
+OCD_TB := dv/ocd/tb_alb_ocd.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv dv/ocd/alb_rbb.c \
+	$(CHECKERS)
 
 $(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/ocd/*.sv dv/ocd/*.c)
 	@mkdir -p $(BUILD)
@@ -68,10 +74,10 @@ $(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/ocd/*.sv dv/ocd/*.c)
 	  --top-module tb_alb_ocd -o Vtb_alb_ocd
 
 # Unit benches of alb_tap and alb_xing (the crossing bench uses a random-latency alb_sync model).
-# Loop unrolling limited: the benches' wide bit loops otherwise make minutes of C++.
-UNIT_FLAGS := $(SIM_FLAGS) -Wno-ZERODLY --unroll-count 4 --unroll-stmts 30
-TAP_SRC := rtl/alb_sync.v rtl/alb_rst_sync.v rtl/alb_tap.v dv/tap/tb_alb_tap.sv
-XING_SRC := dv/xing/alb_sync_rand.v rtl/alb_rst_sync.v rtl/alb_xing.v dv/xing/tb_alb_xing.sv
+UNIT_FLAGS := $(SIM_FLAGS) -Wno-ZERODLY
+TAP_SRC := rtl/alb_sync.v rtl/alb_rst_sync.v rtl/alb_tap.v dv/tap/tb_alb_tap.sv $(CHECKERS)
+XING_SRC := dv/xing/alb_sync_rand.v rtl/alb_rst_sync.v rtl/alb_xing.v dv/xing/tb_alb_xing.sv \
+	$(CHECKERS)
 
 $(BUILD)/tap_mcu/Vtb_alb_tap $(BUILD)/tap_pad/Vtb_alb_tap: $(BUILD)/tap_%/Vtb_alb_tap: $(TB_DEPS)
 	@mkdir -p $(BUILD)
@@ -102,6 +108,27 @@ $(eval $(call fx_bench,shift,mcu,$(FX_MCU)))
 $(eval $(call fx_bench,shift,pad,$(FX_PAD)))
 FX_SIMS := $(foreach b,smoke shift,$(foreach c,mcu pad,$(BUILD)/fx_$(b)_$(c)/Vtb_fx_$(b)))
 
+# Fault injection: the fixture's gate netlist under alb_lbist_mcu, one stuck-at pin forced per
+# run (+fault=<n>) from the force file alb_faults.py writes for the committed sample.
+INJECT_DIR := $(BUILD)/inject_mcu
+FX_NETLIST_MCU := $(BUILD)/fixture_mcu/alb_fx_netlist.v
+FAULT_SAMPLE := dv/tests/cases/fault/mcu_sample.txt
+INJECT_TB := dv/fault/tb_alb_inject.sv dv/fixture/alb_fx_gates.v dv/top/alb_tb_icg.sv $(CHECKERS)
+
+$(FX_NETLIST_MCU): $(FX_RTL) dv/fixture/netlist.ys $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -c "import sys; sys.path.insert(0, 'dv/model'); \
+	  import alb_fixture; alb_fixture.build_netlist('mcu')"
+	touch $@
+
+$(INJECT_DIR)/alb_fault_forces.svh: $(FX_NETLIST_MCU) $(FAULT_SAMPLE) dv/fault/alb_faults.py
+	@mkdir -p $(INJECT_DIR)
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) dv/fault/alb_faults.py forces --config mcu \
+	  --faults $(FAULT_SAMPLE) --out $@
+
+$(INJECT_DIR)/Vtb_alb_inject: $(TB_DEPS) $(INJECT_TB) $(FX_NETLIST_MCU) $(INJECT_DIR)/alb_fault_forces.svh
+	$(VERILATOR) $(SIM_FLAGS) -I$(INJECT_DIR) -Mdir $(INJECT_DIR) -f rtl/mcu.f $(FX_NETLIST_MCU) \
+	  $(INJECT_TB) --top-module tb_alb_inject -o Vtb_alb_inject
+
 SIMS := $(UNIT_SIMS) $(FX_SIMS) $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top \
 	$(BUILD)/ocd_mcu/Vtb_alb_ocd
 
@@ -111,8 +138,9 @@ sims: $(SIMS)
 test: sims $(VENV)/.installed
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv --ignore=dv/fault
 
-# Fault grading of the mcu fixture with kyupy (minutes): coverage after 4,096 patterns.
-fault: $(VENV)/.installed
+# Fault grading of the mcu fixture (minutes): kyupy coverage after 4,096 patterns, and the
+# 200 sampled faults injected into the netlist under the RTL, against kyupy's verdicts.
+fault: $(VENV)/.installed $(BUILD)/inject_mcu/Vtb_alb_inject
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/fault
 
 demo: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed

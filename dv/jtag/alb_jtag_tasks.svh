@@ -137,12 +137,18 @@ endtask
 task automatic jtag_reset_trst(int ns);
   bit tdo_bit;
   tck = 1'b0;
+  trst_n = 1'b1;  // a real falling edge even at time 0 or from an initial 0
+  #1ns;
   trst_n = 1'b0;
   #(ns * 1ns);
+  // Two TCKs inside the reset: a simulator whose reset synchronizer starts at 0 sees no falling
+  // edge on the TAP's reset, but the level is there at these clock edges, as in silicon.
+  repeat (2) jtag_clock(1'b1, 1'b0, tdo_bit);
   trst_n = 1'b1;
   jtag_state = JTAG_TLR;
-  // TRST* releases through a synchronizer on TCK: TMS high keeps Test-Logic-Reset meanwhile.
-  repeat (3) jtag_clock(1'b1, 1'b0, tdo_bit);
+  // TRST* releases through a synchronizer on TCK: five TMS-high TCKs reach Test-Logic-Reset
+  // whatever the reset did.
+  repeat (5) jtag_clock(1'b1, 1'b0, tdo_bit);
   jtag_clock(1'b0, 1'b0, tdo_bit);
 endtask
 
