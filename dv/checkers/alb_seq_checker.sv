@@ -120,10 +120,12 @@ module alb_seq_checker #(
         assign upper_idle = &lc_idle[NUM_DOMAINS-1:d+1];
       end
 
-      // Launch, then capture in the next cycle, then nothing until the next pattern.
+      // Launch, then capture in the next cycle, then nothing until the next pattern; a STOP in
+      // the launch cycle drops the capture with every other enable (spec "Run sequence").
       a_capture_after_launch :
       assert property (@(posedge clk) disable iff (!rst_n)
-          in_capture && clk_en[d] && (lc_count[d] == 2'd0) |=> in_capture && clk_en[d]);
+          in_capture && clk_en[d] && (lc_count[d] == 2'd0) |=>
+          (in_capture && clk_en[d]) || (state == ST_ABORT));
 
       a_quiet_after_capture :
       assert property (@(posedge clk) disable iff (!rst_n)
