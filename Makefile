@@ -23,7 +23,7 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV)/bin/python -m pip install -q --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-.PHONY: all lint elab test fault sims demo synth clean
+.PHONY: all lint elab test fault formal formal-late sims demo synth clean
 
 all: lint elab test
 
@@ -53,14 +53,17 @@ TB_TOP := dv/top/tb_alb_top.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv $(CHE
 TB_DEPS := $(RTL) $(wildcard dv/jtag/*.svh dv/checkers/*.sv dv/top/*.sv dv/tap/*.sv dv/xing/*.sv dv/xing/*.v)
 
 $(BUILD)/top_mcu/Vtb_alb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)
 	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_MCU -Mdir $(BUILD)/top_mcu -f rtl/mcu.f $(TB_TOP) \
 	  --top-module tb_alb_top -o Vtb_alb_top
 
 $(BUILD)/top_pad/Vtb_alb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)
 	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_PAD -Mdir $(BUILD)/top_pad -f rtl/pad.f $(TB_TOP) \
 	  --top-module tb_alb_top -o Vtb_alb_top
 
 $(BUILD)/top_one/Vtb_alb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)
 	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_ONE -Mdir $(BUILD)/top_one -f rtl/pad.f $(TB_TOP) \
 	  --top-module tb_alb_top -o Vtb_alb_top
 
@@ -129,7 +132,21 @@ $(INJECT_DIR)/Vtb_alb_inject: $(TB_DEPS) $(INJECT_TB) $(FX_NETLIST_MCU) $(INJECT
 	$(VERILATOR) $(SIM_FLAGS) -I$(INJECT_DIR) -Mdir $(INJECT_DIR) -f rtl/mcu.f $(FX_NETLIST_MCU) \
 	  $(INJECT_TB) --top-module tb_alb_inject -o Vtb_alb_inject
 
-SIMS := $(UNIT_SIMS) $(FX_SIMS) $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/top_one/Vtb_alb_top \
+# Top bench with the multiplier fixture in place of the chain models.
+TB_FX := $(FX_RTL)
+
+$(BUILD)/top_mcu_fx/Vtb_alb_top: $(TB_DEPS) $(TB_FX)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_MCU -DALB_FIXTURE -Mdir $(BUILD)/top_mcu_fx -f rtl/mcu.f \
+	  $(TB_FX) $(TB_TOP) --top-module tb_alb_top -o Vtb_alb_top
+
+$(BUILD)/top_pad_fx/Vtb_alb_top: $(TB_DEPS) $(TB_FX)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_PAD -DALB_FIXTURE -Mdir $(BUILD)/top_pad_fx -f rtl/pad.f \
+	  $(TB_FX) $(TB_TOP) --top-module tb_alb_top -o Vtb_alb_top
+
+SIMS := $(UNIT_SIMS) $(FX_SIMS) $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top \
+	$(BUILD)/top_one/Vtb_alb_top $(BUILD)/top_mcu_fx/Vtb_alb_top $(BUILD)/top_pad_fx/Vtb_alb_top \
 	$(BUILD)/ocd_mcu/Vtb_alb_ocd
 
 sims: $(SIMS)
@@ -171,3 +188,20 @@ synth-%: $(RTL) syn/synth.tcl syn/sta.tcl syn/alb_lbist.sdc
 	done
 	@grep -E "Chip area" $(BUILD)/synth/$*.stat
 	@for corner in slow fast; do echo "$* $$corner:"; grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/$*.$$corner.sta; done
+
+# ---------------------------------------------------------------- formal (outside CI for now)
+# Unbounded proofs (abc pdr) on the pad parameters; sby fails on FAIL and on UNKNOWN.
+FORMAL_RUNS := alb_tap: alb_xing:sync alb_seq_se:d1 alb_seq_se:d2 alb_seq_se:d4 alb_seq_abort:
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	for run in $(FORMAL_RUNS); do \
+	  name=$${run%%:*}; task=$${run#*:}; \
+	  sby -f -d $(BUILD)/formal/$$name$${task:+_$$task} formal/$$name.sby $$task || exit 1; \
+	done
+
+# The crossing proof with a synchronizer whose first flop may resolve late: fails today
+# (doc/known_issues.rst).
+formal-late:
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/alb_xing_sync_late formal/alb_xing.sby sync_late
