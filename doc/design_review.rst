@@ -26,37 +26,37 @@ X3  high TRST* in the setup window of the Update-DR     accept and target latche
          falling edge tears the holding register load   in flops TRST* does not reset; the falling-edge  before the falling edge (``test_tap``)
                                                         load uses only those
 X4  high Short MASK scan dropped, then a TMS reset      access flags on the clk side (LOST_WRITE carried top: ``mcu_mask_full`` (17 windows);
-         clears the TCK flag; RUN runs unmasked and a   in every bundle, WRITE_BUSY, MASK_FULL,          short MASK + TMS reset + RUN in the run-control
-         good die FAILs                                 TAP_RESET); RUN refused while any is set         cases
+         clears the TCK flag; RUN runs unmasked and a   in every bundle, WRITE_BUSY, MASK_FULL,          ``mcu_mask_full`` (17 windows),                 
+         good die FAILs                                 TAP_RESET); RUN refused while any is set         ``mcu_mask_short_tms_reset``, ``pad_mask_short_tms_reset``
 X5  med  No TRST*: after a watchdog reset the clk side  trst_n is TRST* or the power-on reset            integration notes (spec "Clocks and resets")
          ignores the path until a TLR
-X6  med  pad at 500 kHz TCK: progress changes between   two-sample rule only outside a run               slow-TCK progress case in the run-control
-         every two samples and never shows                                                               cases
+X6  med  pad at 500 kHz TCK: progress changes between   two-sample rule only outside a run               top: ``pad_slow_progress``
+         every two samples and never shows                                                               (9 distinct readings during the run)
 X7  med  TLR clears s_ack while the clk side rewrites   TCK side adopts in TLR                           xing bench: TLR during snapshot traffic
          the snapshot; a changing word is copied                                                         (``test_xing``)
 S1  high SE rose in the cycle of the first shift pulse; SE changes only on a pulse-free edge and holds   top bench output monitor (every case);
-         far cells load functional data                 s cycles before every pulse, both sides          seq checker ``a_se_settled``
-S2  high STOP in DONE turns PASS into ERROR; STOP in    STOP only in CHECK..COMPARE; RUN in IDLE/DONE    run-control cases (STOP in DONE, STOP in IDLE
-         IDLE hides a later STUCK0                      clears the verdict; flags cleared only by CONFIG then RUN)
+         far cells load functional data                 s cycles before every pulse, both sides          ``a_se_settle``, ``a_se_hold_after_pulse``, proof ``formal/alb_seq_se.sby``
+S2  high STOP in DONE turns PASS into ERROR; STOP in    STOP only in CHECK..COMPARE; RUN in IDLE/DONE    top: ``mcu_stop_done``, ``mcu_stop_idle_stuck``,
+         IDLE hides a later STUCK0                      clears the verdict; flags cleared only by CONFIG ``pad_stop_idle_short``, ``mcu_stop_*``
 S3  med  pad with a 64-bit seed field: 0x1_00000000     seed and polynomial fields PRPG_W wide           ``pad_zero_seed``; Tcl layer refuses a 33-bit
          loads 0 and runs all-zero patterns                                                              seed (``test_tcl_fields``)
-S4  med  pad cannot hold the 16x16 fixture              8x8 instance, 189 cells in 4 x 64                fixture runs on pad
-S5  low  lock-up stage resamples the LFSR after an      lock-up stage reset and forced low outside       prpg checker on chain_si
-         abort; X after reset                           FLUSH, LOAD and SHIFT
-C1  high Scan-mux pin faults predicted PASS by a        verdict "not PASS" counts; the prediction        fault coverage and injection runs
-         capture-only model but caught by the flush     simulates the flush in shift mode
+S4  med  pad cannot hold the 16x16 fixture              8x8 instance, 189 cells in 4 x 64                top: ``pad_fx``
+S5  low  lock-up stage resamples the LFSR after an      lock-up stage reset and forced low outside       ``a_si_zero_when_disabled``, ``a_si_zero_in_reset``;
+         abort; X after reset                           FLUSH, LOAD and SHIFT                            netlist start from X not yet run
+C1  high Scan-mux pin faults predicted PASS by a        verdict "not PASS" counts; the prediction        ``dv/fault/test_fault_coverage.py``,
+         capture-only model but caught by the flush     simulates the flush in shift mode                ``dv/fault/test_fault_injection.py``
 C2  high Sticky flags cleared before CHECK              as X4 and S2                                     as X4 and S2
 C3  high Only the final loaded; N = 5000 with k = 8     lbist_expect takes the checkpoints; k =          ``mcu_bad_ckpt``, ``mcu_fail_ckpt``,
          overruns the store; window wrong               ceil(log2(N / CKPT_DEPTH)); BAD_CKPT; window     ``mcu_fail_final``, ``pad_fail_ckpt_first``
-                                                        from the last loaded match
+                                                        from the last loaded match                       ``mcu_flip_sparse_ckpts``, ``pad_flip_final_only``
 C4  med  checkpoint 15 and the final share a word;      final in its own register; CKPT_DEPTH + 1 valid  ``mcu_pass_all_ckpts``, ``mcu_no_expect``
-         an unwritten word is compared                  bits; NONE with nothing loaded
-C5  med  1025- and 1033-cell chains misreported; an     MAX + 16 zeros, 16 spare shifts in pass 0,       chain cases (short, long, L + 9, inverting,
-         inverting cell reads STUCK1                    INVERTED, LONG rule                              stuck at first, middle, last cell)
-C6  med  a bridge or a cell taking a neighbour chain's  polarity passes                                  chain cases (bridge, neighbour copy)
+         an unwritten word is compared                  bits; NONE with nothing loaded                   ``mcu_fx_4096`` (16 checkpoints and final)
+C5  med  1025- and 1033-cell chains misreported; an     MAX + 16 zeros, 16 spare shifts in pass 0,       ``mcu_long_one`` (1025), ``mcu_long_nine``,
+         inverting cell reads STUCK1                    INVERTED, LONG rule                              (1033), ``*_short_one``, ``*_invert_*``, ``*_stuck[01]_*``
+C6  med  a bridge or a cell taking a neighbour chain's  polarity passes                                  ``*_bridge_*``, ``*_steal_*``
          bit passes the flush; the run FAILs
-C7  med  X tests pass vacuously                         random X stream in two-state, x in four-state;   X cases (Verilator and Icarus)
-                                                        compare gives FAIL on unknown
+C7  med  X tests pass vacuously                         random X stream in two-state, x in four-state;   ``*_x_*`` (two X seeds; masks removed FAIL),
+                                                        compare gives FAIL on unknown                    ``pad_x4_*``, ``mcu_x4_unmasked`` (Icarus)
 C8  med  OpenOCD sleeps between polls; a harness that   clk runs freely, non-blocking socket poll        OpenOCD test (``test_ocd``)
          advances clk per byte never finishes
 === ==== ============================================== ================================================ =============================================
@@ -75,24 +75,31 @@ R1  high Status path: a clk reset withdraws an s_req    s_req never changes exce
 R2  high Config path: req cleared on the TLR flag alone xing bench: 1-TCK TLR visits at slow TCK         xing bench (``test_xing``)
          after a one-TCK TLR visit falls after the clk  (req cleared only while the flag is high and
          side's adopt window: RUN delivered twice       was high at the previous rising edge)
-R3  high Only checkpoint 5 loaded, never reached (k =   PASS needs a compared expectation                ``expect_compared`` in alb_cmp; case with an
-         8, N = 1000): PASS on any die                  (``expect_compared``)                            unreached checkpoint (not yet covered)
-R4  high LOST_WRITE carried only by the RUN bundle      alb_diag takes wr_control; CHECK samples 2       short EXPECT scan then RUN (not yet covered)
+R3  high Only checkpoint 5 loaded, never reached (k =   PASS needs a compared expectation                top: ``mcu_unreached_ckpt`` (verdict NONE)
+         8, N = 1000): PASS on any die                  (``expect_compared``)
+R4  high LOST_WRITE carried only by the RUN bundle      alb_diag takes wr_control; CHECK samples 2       top: ``mcu_mask_short`` (ERROR ACCESS)
          (EXPECT scan cut short, then RUN): never seen, cycles after the strobe
          run gives PASS or NONE
 R5  med  Phase-shifter sets {a,b,e} and {a-1,b-1,e-1}   generator rejects sets closer than 2048 bits     ``scripts/gen_ps_taps.py`` (checked at
          give the same stream one bit apart             under the default polynomial                     generation)
-R6  med  CLEAR claimed to clear checkpoint valid bits   CLEAR clears the STATUS fields only; observed    CLEAR in DONE case
+R6  med  CLEAR claimed to clear checkpoint valid bits   CLEAR clears the STATUS fields only; observed    ``mcu_clear_done``, ``pad_clear_done``
          that live in alb_cmp without a CLEAR input     data stays until RUN
 R7  med  Progress at clk reset mid-run: a multi-bit     accepted: one reading may be wrong until the     not covered (documented limit)
          Gray step sampled in flight reads high once    status shows IDLE (architecture "The
                                                         crossing"); two-sample rule always would break
                                                         X6
-R8  low  Abort never reaches DONE, verdict stayed NONE  verdict ERROR set on the abort                   STOP-at-every-phase cases
-R9  low  n_c = 1 gives measured length -1               floored at 0                                     chain cases
-R10 low  CONTROL latency quoted as 4                    at most 5 clk (+1 metastability) from the        top: CONTROL latency target
-                                                        falling edge                                     (``TARGET control_latency``)
+R8  low  Abort never reaches DONE, verdict stayed NONE  verdict ERROR set on the abort                   ``mcu_stop_*``, ``pad_stop_capture``
+R9  low  n_c = 1 gives measured length -1               floored at 0                                     ``dv/model/test_model.py``
+R10 low  CONTROL latency quoted as 4                    at most 5 clk (+1 metastability) from the        top ``test_targets`` (worst 5), xing bench
+                                                        falling edge                                     (worst 4 from the loading edge)
 R11 low  A chain 16 or 17 cells over MAX reads STUCK0   documented range (spec "Chain flush")            model test
 R12 low  fail_ckpt undefined on a FINAL fail; empty     fail_ckpt 0; contradictory expectations give an  model tests
          window on contradictory expectations           empty window
+R13 high Status path at power-up: a reset-time change   TCK side holds s_ack at 0 and copies nothing in  xing bench: seeds 6, 17, 19, 22 failed before
+         of s_req reached the TCK side after TLR; an    TLR and 4 edges after; s_req cleared while the   the fix; 40 seeds x 2 configurations pass
+         unloaded snapshot was copied: garbage STATUS   TLR flag is seen
+R14 med  TLR flag falls at a rising edge and TRST*      not fixed yet: clear the load guard when the     proof ``formal/alb_xing.sby`` task sync_late
+         sets it again before the falling edge; req     flag falls, or take the flag's synchronous next  fails (``make formal-late``); known issue
+         resets and a late-resolving synchronizer lets  value from the TAP
+         it beat the flag: a bundle repeats
 === ==== ============================================== ================================================ =============================================

@@ -24,4 +24,17 @@ after a one-TCK TLR visit                       may be delivered twice at that i
 X check of unmasked MISR inputs in Verilator    Verilator is two-state; the bound
                                                 ``a_so_known_unmasked`` only fires in a
                                                 four-state simulator
+Crossing: TLR flag falling at a rising edge and  a bundle can repeat if the flag's synchronizer
+set again by TRST* before the falling edge      resolves late; ``make formal-late`` fails on it
+                                                (design review R14); fix not applied yet
+Four-state verdict read as two-state            the JTAG task library samples TDO into a
+                                                two-state bit, so an X in a STATUS field reads as
+                                                0; the four-state X cases check FAIL, not the
+                                                absence of X on TDO
+``make formal`` not in CI                       five unbounded proofs pass in about 5 minutes;
+                                                left out of CI to keep it short
+CI time over the ten-minute aim                 about 30 minutes with ``make fault`` (kyupy
+                                                coverage takes minutes); measured by ``.ci/run``
+STOP in CHECK not reachable over the pins       CHECK is shorter than one JTAG update; only the
+                                                abort proof covers it
 =============================================== ===================================================

@@ -47,7 +47,7 @@ NUM_DOMAINS    4     1     capture domains, captured in index order
 MASK_ENTRIES   16    4     X-mask windows
 CKPT_DEPTH     16    8     signature checkpoints kept (power of two)
 PATTERN_W      16    16    pattern counter width (1..65535 patterns)
-IDCODE         0x1A1B0001  32-bit IDCODE, LSB 1 (both)
+IDCODE         (1)   (1)   32-bit IDCODE, LSB 1; (1) 0x1A1B0001 in both
 ============== ===== ===== ==============================================
 
 ``rtl/mcu.f`` and ``rtl/pad.f`` list the sources of each; their tops ``alb_lbist_mcu`` and
@@ -296,7 +296,8 @@ code state       what happens
   final signature, chain lengths and progress stay readable until the next RUN.
 * CHECK samples the check result no earlier than 2 cycles after the RUN strobe, so an access flag
   set by the RUN bundle itself (LOST_WRITE) is seen.
-* STOP acts only in CHECK..COMPARE. ABORT drops every ``clk_en`` at once, then ``scan_en``, then
+* STOP acts only in CHECK..COMPARE. CHECK lasts 3 cycles, shorter than any second JTAG update,
+  so over the pins a STOP lands in FLUSH_PRE at the earliest. ABORT drops every ``clk_en`` at once, then ``scan_en``, then
   ``lbist_active``; IDLE within 8 clk cycles of the STOP strobe.
 * CONFIG, MASK and EXPECT writes that arrive in CHECK..ABORT are not applied and set WRITE_BUSY;
   CONTROL and DIAG writes are always applied. The CONFIG register cannot change during a run, so
@@ -321,7 +322,8 @@ Lq + 2s + 2D                last edge of the pattern; the next pattern's first p
 * Pattern period = L x q + 2s + 2D cycles with no other bubble. At q = 1, s = 4, D = 4 this is
   L + 16, the requirement's bound.
 * SE changes only on an edge without a pulse and holds s periods before the next pulse, on both
-  sides of capture. No two domains pulse in the same cycle outside shift.
+  sides of capture; the one exception is a clk reset, after which every output is low at once.
+  No two domains pulse in the same cycle outside shift.
 * The PRPG, the flush generator and the MISR advance on the shift pulse's edge.
 
 Pattern source
@@ -421,6 +423,35 @@ code error          cause
   run), MASK_FULL (ADD on a full table), TAP_RESET (TLR seen). An applied CONFIG clears them all,
   with the mask table and every expected entry; nothing else clears them. RUN with any set ends
   in ERROR ACCESS.
+* With ERROR the failing checkpoint, window and fail_final fields still show what the compare
+  found (a chain that broke in the run usually also mismatches).
 * Verdict at DONE: ERROR if an error code is set; else FAIL if a loaded expectation mismatched;
   else PASS if at least one loaded expectation was compared in the run (a loaded checkpoint the
   run never reaches is not compared); else NONE.
+
+Tcl layer
+---------
+
+``sw/alb_lbist.tcl`` runs in OpenOCD (and in tclsh for its tests). ``lbist_select`` picks the
+configuration and TAP. Each command is an IR scan and a DR scan of one register, followed by a
+STATUS read (IR and DR scan) to check the result field.
+
+======================================================= ==========================================
+command                                                 does
+======================================================= ==========================================
+lbist_config -patterns N -seed S [-shift_div Q] [-poly  CONFIG; -poly defaults to the primitive
+P] [-chain_len L] [-ckpt_log2 K] [-settle S]            polynomial of the PRPG width, -ckpt_log2
+                                                        to ceil(log2(N / CKPT_DEPTH))
+lbist_mask -chain C -from F -to T                       MASK ADD
+lbist_expect SIG [CKPT ...]                             EXPECT of the final and checkpoints 0..
+lbist_run                                               CLEAR if DONE, then RUN
+lbist_status                                            PASS; FAIL patterns F..T checkpoint j or
+                                                        FINAL; ERROR code chain c phase; NONE; or
+                                                        the run state
+lbist_stop, lbist_diag                                  STOP; chain lengths, codes, checkpoints
+======================================================= ==========================================
+
+A value that does not fit the configuration (a seed wider than PRPG_W, a chain out of range) is
+refused before any scan. DROPPED_SHORT is an error; DROPPED_BUSY on CONFIG, CONTROL or DIAG is
+retried, and on MASK or EXPECT (which set LOST_WRITE) the writes since the last CONFIG are
+replayed from it.

@@ -65,3 +65,41 @@ Cover points
 ------------
 
 Listed with the tests that reach them in ``doc/design_review.rst`` and below as the suite grows.
+
+Top-level scenarios
+-------------------
+
+A case (JSON in ``dv/tests/cases/top`` and ``dv/tests/cases/chain``) names its configuration,
+run settings, expectations to load and, optionally, a ``scenario`` and chain defects; the runner
+(``test_top.py``, ``test_chains.py``) computes every expected value with the model and writes the
+bench's case file.
+
+============== ===========================================================================
+scenario       what the bench does
+============== ===========================================================================
+run            CONFIG, MASK, EXPECT, RUN, poll STATUS, check every field, DIAG read-back
+stop           STOP parked in Pause-DR and released on the clk edge that lands in a phase
+stop_done      STOP in DONE: verdict kept
+stop_idle      STOP in IDLE, then RUN on a defective chain: its own error
+clear_done     CLEAR in DONE: IDLE and NONE, diagnosis still readable
+run_again      RUN in DONE with a new (wrong) expectation: the model's FAIL
+clk_reset      rst_n pulse mid-run: outputs low one cycle later, then a passing run
+trst_shift     TRST* in Shift-DR of CONFIG: no update, TAP_RESET, then a passing run
+tck_stop       TCK stopped after the RUN update for the whole run: one RUN delivered
+mask_short     short MASK scan, RUN (LOST_WRITE) or TMS reset then RUN (TAP_RESET)
+noisy_tms      random TMS and TDI walk during the run, then TMS reset: run unharmed
+slow_progress  TCK at 0.5 MHz on pad: progress nondecreasing, several readings, ends at N
+============== ===========================================================================
+
+Chain defects (plusargs of ``alb_tb_chain``): stuck at 0 or 1 at any cell, from any pattern (a
+chain that breaks mid-run), an inverting cell, a length other than the configured one, a bridge
+(wired-AND or -OR) between two chains, a cell whose scan enable is stuck at 0 taking a neighbour
+chain's bit, a captured bit flipped at one pattern, and an X source on a pattern window (a seeded
+random stream in Verilator, ``1'bx`` in Icarus). The ``ALB_FIXTURE`` build runs the multiplier
+fixture instead of the chain models, with expected signatures from the kyupy model of its netlist.
+Six random cases come from a fixed seed in ``test_top.py``.
+
+Every bench compiles the bound checkers of ``dv/checkers``; their cover properties (a full
+pattern, an abort from CAPTURE, a STOP in DONE ignored, a checkpoint compare, a full mask table)
+are reached by the top cases. Targets are printed by the top cases as ``TARGET`` lines and checked
+by ``test_targets``.

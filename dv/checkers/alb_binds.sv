@@ -17,6 +17,7 @@ bind alb_tap alb_tap_checker #(
     .tck(tck),
     .tms(tms),
     .trst_n(trst_n),
+    .trst_sync_n(trst_sync_n),
     .tdo_en(tdo_en),
     .tlr(tlr),
     .upd_accept(upd_accept),

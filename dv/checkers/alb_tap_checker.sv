@@ -15,6 +15,7 @@ module alb_tap_checker #(
     tck,
     tms,
     trst_n,
+    trst_sync_n,
     tdo_en,
     tlr,
     upd_accept,
@@ -26,6 +27,7 @@ module alb_tap_checker #(
   input wire tck;
   input wire tms;
   input wire trst_n;
+  input wire trst_sync_n;
   input wire tdo_en;
   input wire tlr;
   input wire upd_accept;
@@ -72,7 +74,7 @@ module alb_tap_checker #(
 
   reg [3:0] ref_state;
   reg [1:0] release_edges;  // TRST* release passes a two-flop synchronizer: TLR for two more edges
-  reg [2:0] tms_high_edges;  // consecutive rising edges with TMS high, saturating at 5
+  reg [2:0] tms_high_edges = 3'd0;  // consecutive rising edges with TMS high, saturating at 5
 
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -96,36 +98,53 @@ module alb_tap_checker #(
     end
   end
 
+  // Checks pause while the TAP is held in reset and at the first rising edge after any TRST*
+  // pulse: a simulator whose reset synchronizer starts at 0 never sees a falling edge on the
+  // TAP's reset, and an accept latched just before a TRST* pulse legally outlives it (it is not
+  // reset by TRST*, so the crossing's load never depends on it).
+  reg trst_since_edge;
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) trst_since_edge <= 1'b1;
+    else trst_since_edge <= 1'b0;
+  end
+  // The reference state is known after a TRST* or after five TMS-high edges from any state.
+  reg ref_known = 1'b0;
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) ref_known <= 1'b1;
+    else if (tms_high_edges == 3'd5) ref_known <= 1'b1;
+  end
+  wire checks_off = !trst_n || !trst_sync_n || trst_since_edge || !ref_known;
+
   // upd_accept is not reset by TRST*: it is defined from the first rising edge on.
   reg accept_defined = 1'b0;
   always @(posedge tck) accept_defined <= 1'b1;
 
   // ---------------------------------------------------------------- properties
   a_tms_reset :
-  assert property (@(posedge tck) disable iff (!trst_n) (tms_high_edges == 3'd5) |-> tlr);
+  assert property (@(posedge tck) disable iff (checks_off) (tms_high_edges == 3'd5) |-> tlr);
 
   a_tlr_flag :
-  assert property (@(posedge tck) disable iff (!trst_n) tlr == (ref_state == S_TLR));
+  assert property (@(posedge tck) disable iff (checks_off) tlr == (ref_state == S_TLR));
 
   // tdo_en moves on the falling edge: the value seen at a rising edge is that of the state
   // the cycle spent.
   a_tdo_en_shift_only :
-  assert property (@(posedge tck) disable iff (!trst_n)
+  assert property (@(posedge tck) disable iff (checks_off)
       tdo_en == ((ref_state == S_SHIFT_DR) || (ref_state == S_SHIFT_IR)));
 
   a_accept_one_cycle :
-  assert property (@(posedge tck) disable iff (!trst_n)
+  assert property (@(posedge tck) disable iff (checks_off)
       accept_defined && upd_accept |=> !upd_accept);
 
   a_accept_into_update_dr :
-  assert property (@(posedge tck) disable iff (!trst_n)
+  assert property (@(posedge tck) disable iff (checks_off)
       accept_defined && upd_accept |-> (ref_state == S_UPDATE_DR) && !$past(busy));
 
   c_accept :
-  cover property (@(posedge tck) disable iff (!trst_n) upd_accept);
+  cover property (@(posedge tck) disable iff (checks_off) upd_accept);
 
   c_update_dr_while_busy :
-  cover property (@(posedge tck) disable iff (!trst_n)
+  cover property (@(posedge tck) disable iff (checks_off)
       (ref_state == S_UPDATE_DR) && $past(busy) && !upd_accept);
 
 endmodule

@@ -135,7 +135,9 @@ def expected_lines(name, case):
         wanted = expect.get("ckpts", [])
         if wanted == "all":
             wanted = range(len(sigs.checkpoints))
-        loaded_ckpts = {j: sigs.checkpoints[j] for j in wanted}
+        # a checkpoint the run never reaches gets an arbitrary expectation: it is never compared
+        loaded_ckpts = {j: sigs.checkpoints[j] if j < len(sigs.checkpoints) else j + 1
+                        for j in wanted}
         loaded_final = sigs.final if expect.get("final") else None
         if "ckpt" in corrupt:
             loaded_ckpts[corrupt["ckpt"]] ^= flip

@@ -56,19 +56,35 @@ is not served here).
 ```
 make demo        # one mcu run over JTAG: CONFIG, EXPECT, RUN, STATUS, checked against the model
 make all         # the test command: lint, elab and test, as CI runs it
+make fault       # fault grading of the fixture with kyupy, and the 200-fault injection (CI runs it)
 make synth       # sky130hd synthesis and timing of both configurations (outside CI)
+make formal      # SymbiYosys proofs (outside CI)
 ```
 
 ## Measured results
 
 Filled from the make target named beside each figure.
 
-| figure | value | target |
-|---|---|---|
-| (measured at the end of the session) | | |
+| figure | measured | target | make target |
+|---|---|---|---|
+| pattern period at divider 1, mcu, s = 4 | L + 16 (28 at L = 12, 1,040 at L = 1,024) | L + 16 | `make test` (`TARGET` lines, `test_targets`) |
+| CONTROL update to the sequencer | 4 clk worst over the top cases; 4 from the loading TCK edge in the crossing bench | 8 clk | `make test` |
+| STOP strobe to IDLE | 4 clk | 8 clk | `make test`, proof in `make formal` |
+| stuck-at coverage of the 16x16 fixture, 4,096 patterns | 99.58% (12,595 of 12,648 collapsed faults; 53 undetected, listed by the test) | 92% | `make fault` |
+| 200 sampled faults injected, verdict vs kyupy | 200 of 200 agree | 198 | `make fault` |
+| mcu synthesis, sky130hd slow corner (ss 100C 1.60 V), 50 / 20 MHz | 20,437 cells, 226,930 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
+| pad synthesis, same corner | 6,918 cells, 77,306 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
+| proofs: TAP table and reset, crossing bundle, SE in capture, abort bound | 5 of 5 unbounded proofs pass | | `make formal` |
+
+Synthesis timing is before placement: wire-load models, ideal clocks, high-fanout nets buffered by
+OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed. Hold slack there is
+-0.31 ns (fast corner), left to place and route, which is not run yet. The fault figures are
+kyupy 0.0.5's collapsed stuck-at faults of the fixture's Yosys netlist, scan-cell pins included;
+kyupy 0.0.5 has no fault collapsing, so `dv/fault/alb_faults.py` collapses by structural
+equivalence. `make all` takes about 12 minutes on 8 cores and `make fault` about 15 more.
 
 ## Documents
 
 `doc/spec.rst` (specification), `doc/units.rst` (unit interfaces), `doc/verification.rst` (test
 plan), `doc/fixture.rst` (the multiplier fixture), `doc/design_review.rst`,
-`doc/known_issues.rst`.
+`doc/known_issues.rst` (what is not built or not met yet).
