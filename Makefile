@@ -145,9 +145,15 @@ $(BUILD)/top_pad_fx/Vtb_alb_top: $(TB_DEPS) $(TB_FX)
 	$(VERILATOR) $(SIM_FLAGS) -DALB_CFG_PAD -DALB_FIXTURE -Mdir $(BUILD)/top_pad_fx -f rtl/pad.f \
 	  $(TB_FX) $(TB_TOP) --top-module tb_alb_top -o Vtb_alb_top
 
+# OpenOCD bench on the 16x16 fixture.
+$(BUILD)/ocd_mcu_fx/Vtb_alb_ocd: $(TB_DEPS) $(TB_FX) $(wildcard dv/ocd/*.sv dv/ocd/*.c)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) -DALB_FIXTURE -Mdir $(BUILD)/ocd_mcu_fx -f rtl/mcu.f $(FX_RTL) \
+	  $(OCD_TB) --top-module tb_alb_ocd -o Vtb_alb_ocd
+
 SIMS := $(UNIT_SIMS) $(FX_SIMS) $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top \
 	$(BUILD)/top_one/Vtb_alb_top $(BUILD)/top_mcu_fx/Vtb_alb_top $(BUILD)/top_pad_fx/Vtb_alb_top \
-	$(BUILD)/ocd_mcu/Vtb_alb_ocd
+	$(BUILD)/ocd_mcu/Vtb_alb_ocd $(BUILD)/ocd_mcu_fx/Vtb_alb_ocd
 
 sims: $(SIMS)
 

@@ -1,5 +1,6 @@
-// OpenOCD bench: alb_lbist_mcu with behavioural chains and clock gates, its TAP driven by
-// OpenOCD over remote_bitbang (alb_rbb.c). clk runs freely; each bitbang command takes one clk.
+// OpenOCD bench: alb_lbist_mcu with behavioural chains (or, with ALB_FIXTURE, the multiplier
+// fixture) and clock gates, its TAP driven by OpenOCD over remote_bitbang (alb_rbb.c).
+// clk runs freely; each bitbang command takes one clk.
 `timescale 1ns / 1ps
 
 module tb_alb_ocd;
@@ -65,6 +66,41 @@ module tb_alb_ocd;
           .gclk(gclk[gd])
       );
     end
+  endgenerate
+
+`ifdef ALB_FIXTURE
+  // Fixture: 16x16 multiplier on 32 chains of 12 cells over the four gated clocks.
+  // +stuck_so=<c> holds chain_so[c] at 0 for the whole run (a broken chain).
+  localparam integer FX_WIDTH = 16;
+  localparam integer FX_CHAIN_LEN = 12;
+  wire  [NUM_CHAINS-1:0] fx_chain_so;
+  logic [NUM_CHAINS-1:0] stuck_so_mask;
+
+  initial begin : stuck_so_arg
+    integer stuck_chain;
+    stuck_so_mask = '0;
+    if ($value$plusargs("stuck_so=%d", stuck_chain)) begin
+      if (stuck_chain < 0 || stuck_chain >= NUM_CHAINS)
+        $fatal(1, "stuck_so chain %0d out of range", stuck_chain);
+      stuck_so_mask[stuck_chain] = 1'b1;
+    end
+  end
+
+  alb_fx_top #(
+      .WIDTH(FX_WIDTH),
+      .NUM_CHAINS(NUM_CHAINS),
+      .CHAIN_LEN(FX_CHAIN_LEN),
+      .NUM_DOMAINS(NUM_DOMAINS)
+  ) u_fixture (
+      .gclk(gclk),
+      .scan_en(scan_en),
+      .chain_si(chain_si),
+      .chain_so(fx_chain_so)
+  );
+
+  assign chain_so = fx_chain_so & ~stuck_so_mask;
+`else
+  generate
     for (gc = 0; gc < NUM_CHAINS; gc = gc + 1) begin : g_chain
       alb_tb_chain #(
           .CHAIN_INDEX(gc),
@@ -78,6 +114,7 @@ module tb_alb_ocd;
       );
     end
   endgenerate
+`endif
 
   initial begin
     clk = 1'b0;

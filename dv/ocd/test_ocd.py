@@ -1,7 +1,9 @@
 """OpenOCD over remote_bitbang against the Verilator mcu bench: the Tcl layer's commands, with
-expected signatures from the model's command line and verdicts, windows and flush codes from the
-model, checked against the lbist_status and lbist_diag lines OpenOCD prints."""
+expected signatures from the model's command line (or, on the multiplier fixture, from the kyupy
+model) and verdicts, windows and flush codes from the model, checked against OpenOCD's output."""
 
+import hashlib
+import json
 import os
 import re
 import subprocess
@@ -17,6 +19,7 @@ import alb_model as model  # noqa: E402
 
 BUILD = Path(os.environ.get("ALB_BUILD", REPO / "build"))
 SIM = BUILD / "ocd_mcu" / "Vtb_alb_ocd"
+FX_SIM = BUILD / "ocd_mcu_fx" / "Vtb_alb_ocd"
 OCD_DIR = REPO / "dv" / "ocd"
 CFG = model.CONFIGS["mcu"]
 SIM_SEED = 7
@@ -49,6 +52,27 @@ def model_signatures(patterns, seed, klog, masks=(), shift_div=1):
     return final, ckpts
 
 
+def fixture_signatures(patterns, seed, klog, masks=()):
+    """final, [checkpoints] of the kyupy fixture model, cached in the build folder under a key of
+    the model and fixture sources and the run's parameters."""
+    poly = model.DEFAULT_POLY[CFG.prpg_w]
+    digest = hashlib.sha256()
+    sources = [REPO / "dv" / "model" / "alb_fixture.py", REPO / "dv" / "model" / "alb_model.py",
+               REPO / "rtl" / "alb_ps_taps.vh", REPO / "dv" / "fixture" / "netlist.ys"]
+    for path in sources + sorted((REPO / "dv" / "fixture").glob("alb_fx_*.v")):
+        digest.update(path.read_bytes())
+    digest.update(repr(("mcu", patterns, seed, poly, klog, tuple(masks))).encode())
+    cache = BUILD / "fixture_sigs" / f"ocd_{digest.hexdigest()[:24]}.json"
+    if not cache.is_file():
+        import alb_fixture  # kyupy takes seconds to import
+        sigs = alb_fixture.fixture_signatures("mcu", patterns, seed, poly, klog, masks)
+        cache.parent.mkdir(parents=True, exist_ok=True)
+        cache.write_text(json.dumps({"final": int(sigs.final),
+                                     "checkpoints": [int(v) for v in sigs.checkpoints]}))
+    data = json.loads(cache.read_text())
+    return data["final"], data["checkpoints"]
+
+
 def tcl_list(items):
     return "{" + " ".join(str(i) for i in items) + "}"
 
@@ -64,10 +88,11 @@ def status_line(status):
 
 
 def make_case(name, patterns, masks=(), expect_ckpts=True, corrupt_ckpt=None,
-              corrupt_final=False, shift_div=1, diag=False, stop=False):
+              corrupt_final=False, shift_div=1, diag=False, stop=False,
+              signatures=model_signatures):
     """Tcl dict for ocd_test.tcl and the outcome the model predicts for it."""
     klog = model.default_klog(CFG, patterns)  # the Tcl layer's default
-    final, ckpts = model_signatures(patterns, SEED, klog, masks)
+    final, ckpts = signatures(patterns, SEED, klog, masks)
     flip = 1 | (1 << (CFG.misr_w - 1))
     loaded_ckpts = dict(enumerate(ckpts)) if expect_ckpts else {}
     if corrupt_ckpt is not None:
@@ -86,9 +111,9 @@ def make_case(name, patterns, masks=(), expect_ckpts=True, corrupt_ckpt=None,
     return tcl, dict(line=line, final=final, ckpts=ckpts)
 
 
-def run_session(tmp_path, cases, refusals="", plusargs=()):
+def run_session(tmp_path, cases, refusals="", plusargs=(), sim_path=SIM):
     """Simulator plus one OpenOCD run; returns OpenOCD's output. Fails on any time-out."""
-    assert SIM.is_file(), f"simulator {SIM} not built"
+    assert sim_path.is_file(), f"simulator {sim_path} not built"
     port_file = tmp_path / "rbb_port"
     params = tmp_path / "params.tcl"
     params.write_text(f"set ALB_REPO {{{REPO}}}\n"
@@ -96,7 +121,7 @@ def run_session(tmp_path, cases, refusals="", plusargs=()):
                       f"set ALB_REFUSALS {{\n{refusals}\n}}\n")
     sim_log = open(tmp_path / "sim.log", "w")
     sim = subprocess.Popen(
-        [str(SIM), f"+rbb_port_file={port_file}", "+verilator+rand+reset+2",
+        [str(sim_path), f"+rbb_port_file={port_file}", "+verilator+rand+reset+2",
          f"+verilator+seed+{SIM_SEED}", *plusargs],
         cwd=tmp_path, stdout=sim_log, stderr=subprocess.STDOUT)
     try:
@@ -225,3 +250,45 @@ def test_ocd_broken_chain(kind, tmp_path):
         assert before
         for j in before:
             assert f"checkpoint {j} 0x{exp['ckpts'][j]:016x}" in diag
+
+
+# ---------------------------------------------------------------- multiplier fixture
+FX_PATTERNS = 4096
+
+
+def test_ocd_fixture_pass_fail(tmp_path):
+    pass_tcl, pass_exp = make_case("fx_pass", FX_PATTERNS, diag=True,
+                                   signatures=fixture_signatures)
+    ckpt_tcl, ckpt_exp = make_case("fx_fail_ckpt", FX_PATTERNS, corrupt_ckpt=5,
+                                   signatures=fixture_signatures)
+    final_tcl, final_exp = make_case("fx_fail_final", FX_PATTERNS, expect_ckpts=False,
+                                     corrupt_final=True, signatures=fixture_signatures)
+    assert pass_exp["line"] == "PASS"
+    assert ckpt_exp["line"].startswith("FAIL") and final_exp["line"].endswith("FINAL")
+    output = run_session(tmp_path, [pass_tcl, ckpt_tcl, final_tcl], sim_path=FX_SIM)
+
+    for name, exp in (("fx_pass", pass_exp), ("fx_fail_ckpt", ckpt_exp),
+                      ("fx_fail_final", final_exp)):
+        status, diag = case_lines(output, name)
+        assert status, f"{name}: no lbist_status line"
+        assert status[-1] == exp["line"], f"{name}: {status[-1]!r}, model {exp['line']!r}"
+        if name == "fx_pass":
+            check_diag(diag, [(CHAIN_LEN, "OK")] * CFG.num_chains, exp["final"], exp["ckpts"])
+
+
+def test_ocd_fixture_stuck_so(tmp_path):
+    # chain_so[5] held at 0 by the bench: the flush before the run reports it
+    models = [{"len": CHAIN_LEN} for _ in range(CFG.num_chains)]
+    models[BROKEN_CHAIN] = {"len": CHAIN_LEN, "stuck": 0, "stuck_cell": CHAIN_LEN - 1}
+    flush = model.flush_codes(CFG, CHAIN_LEN, models)
+    bad = [(c, code) for c, (code, _) in enumerate(flush) if code]
+    assert bad == [(BROKEN_CHAIN, model.ERR_STUCK0)], bad
+    expected = f"ERROR STUCK0 chain {BROKEN_CHAIN} phase pre"
+
+    tcl, _ = make_case("fx_stuck", FX_PATTERNS, diag=True, signatures=fixture_signatures)
+    output = run_session(tmp_path, [tcl], plusargs=[f"+stuck_so={BROKEN_CHAIN}"],
+                         sim_path=FX_SIM)
+    status, diag = case_lines(output, "fx_stuck")
+    assert status and status[-1] == expected, f"{status[-1:]!r}, expected {expected!r}"
+    check_diag(diag, [(length, model.ERR_NAMES[code] if code else "OK")
+                      for code, length in flush])
