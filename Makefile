@@ -167,7 +167,8 @@ fault: $(VENV)/.installed $(BUILD)/inject_mcu/Vtb_alb_inject
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/fault
 
 demo: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
-	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/top -k mcu_pass -s
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/top -s \
+	  -k "test_top and mcu_pass and not ckpts and not masked"
 
 clean:
 	rm -rf $(BUILD)

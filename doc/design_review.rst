@@ -57,8 +57,8 @@ C6  med  a bridge or a cell taking a neighbour chain's  polarity passes         
          bit passes the flush; the run FAILs
 C7  med  X tests pass vacuously                         random X stream in two-state, x in four-state;   ``*_x_*`` (two X seeds; masks removed FAIL),
                                                         compare gives FAIL on unknown                    ``pad_x4_*``, ``mcu_x4_unmasked`` (Icarus)
-C8  med  OpenOCD sleeps between polls; a harness that   clk runs freely, non-blocking socket poll        OpenOCD test (``test_ocd``)
-         advances clk per byte never finishes
+C8  med  OpenOCD sleeps between polls; a harness that   clk runs freely, non-blocking socket poll        ``dv/ocd/test_ocd.py`` (chain models and
+         advances clk per byte never finishes                                                            the 16x16 fixture, 4,096 patterns)
 === ==== ============================================== ================================================ =============================================
 
 This specification's refinements

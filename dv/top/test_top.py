@@ -223,6 +223,7 @@ def run_case(name, case, tmp_path):
     passed = f"TEST PASSED {name}" in lines
     assert run.returncode == 0 and passed, \
         f"{name} failed (exit {run.returncode}):\n" + "\n".join(log.splitlines()[-30:])
+    print(f"\n{name}: " + "\n".join(log.splitlines()[-12:]))  # shown with pytest -s (make demo)
     for line in lines:
         if line.startswith("TARGET "):
             _, target, measured, bound = line.split()

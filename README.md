@@ -42,7 +42,13 @@ It generates no clock: the chip's clock gates take its enables.
   BAD_SEQUENCE and SHORT per chain with measured lengths; configuration checks and sticky access
   flags.
 - OpenOCD Tcl layer `sw/alb_lbist.tcl` (`lbist_config`, `lbist_mask`, `lbist_expect`, `lbist_run`,
-  `lbist_status`, `lbist_stop`, `lbist_diag`) and C register header `sw/alb_lbist_regs.h`.
+  `lbist_status`, `lbist_stop`, `lbist_diag`) and C register header `sw/alb_lbist_regs.h`; tested
+  from OpenOCD over remote_bitbang against the mcu top with chain models and with the 16x16
+  multiplier fixture (`dv/ocd`).
+- Verification: unit benches for the TAP and the crossing, top-level cases on both
+  configurations (run control, TAP corner cases, chain defects, X sources, targets, the fixture),
+  bound SVA checkers in every bench, a NumPy reference model, kyupy fault grading of the fixture,
+  and SymbiYosys proofs (`doc/verification.rst`).
 
 Configurations: `mcu` (32 chains of up to 1,024 cells, 64-bit PRPG and MISR, 4 domains) and `pad`
 (4 chains of up to 64 cells, 32-bit, 1 domain); file lists `rtl/mcu.f`, `rtl/pad.f`.
