@@ -1,11 +1,11 @@
 Design review
 =============
 
-Two rounds. The architecture was reviewed before any design work by reviewers who had no part in it
-and got only the requirements and the plan; the refinements this specification adds (flush pass
-lengths, crossing reset rules, CONFIG as the run's copy, result field, run-control rules, unit
-timing contracts, verdict rule) were reviewed the same way. Unit designers and bench writers found
-the rest while working cases through the RTL. Every finding was worked through a concrete case.
+Two rounds. The architecture was reviewed before any design work, with only the requirements and
+the plan to go on; the refinements this specification adds (flush pass lengths, crossing reset
+rules, CONFIG as the run's copy, result field, run-control rules, unit timing contracts, verdict
+rule) were reviewed the same way. The rest came up while the RTL, the benches and the proofs were
+written and run. Every finding was worked through a concrete case.
 
 Severity: high = data corruption, hang, a good die reported failing or the reverse, a torn or
 repeated transfer; medium = a wrong report or lost diagnosis; low = cosmetic.
