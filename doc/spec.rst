@@ -44,7 +44,7 @@ MAX_CHAIN_LEN  1024  64    longest legal chain
 PRPG_W         64    32    LFSR width (seed and polynomial fields)
 MISR_W         64    32    MISR width
 NUM_DOMAINS    4     1     capture domains, captured in index order
-MASK_ENTRIES   16    4     X-mask windows
+MASK_ENTRIES   32    4     X-mask windows (at least NUM_CHAINS: one per chain)
 CKPT_DEPTH     16    8     signature checkpoints kept (power of two)
 PATTERN_W      16    16    pattern counter width (1..65535 patterns)
 IDCODE         (1)   (1)   32-bit IDCODE, LSB 1; (1) 0x1A1B0001 in both
@@ -100,7 +100,9 @@ Integration
   register to its clk-side capture register, the status snapshot to its TCK-side copy, and the
   Gray progress register to its synchronizers are bounded with ``set_max_delay -datapath_only``
   of one destination period. ``syn/alb_lbist.sdc`` carries these.
-* Chains are balanced: each chain has the configured length. A chain with fewer cells is padded.
+* Chains may differ in length, as scan insertion leaves them. CONFIG's chain length L is the
+  longest chain and sets the shifts of every load; CHAINLEN gives each shorter chain its own
+  length L_c for the flush checks. A chain without an entry has L_c = L.
 
 JTAG registers
 --------------
@@ -117,11 +119,13 @@ IR     register update (Update-DR)    capture (Capture-DR), LSB nearest TDO
 0x0B   CONTROL  RUN, STOP, CLEAR      result
 0x0C   STATUS   - (read only)         result, status fields, patterns done
 0x0D   DIAG     item index            result, index echo, item data
+0x0E   CHAINLEN chain, expected length  result
 0x1F   BYPASS   -                     0 (one bit); also every undefined code
 ====== ======== ===================== ===================================================
 
 Every private register captures the **result** field in bits [1:0]: the outcome of the most
-recent Update-DR of a writable private register (CONFIG, MASK, EXPECT, CONTROL, DIAG). A STATUS
+recent Update-DR of a writable private register (CONFIG, MASK, EXPECT, CHAINLEN, CONTROL, DIAG).
+A STATUS
 update leaves it unchanged. Test-Logic-Reset sets it to OK.
 
 ====== =============== ==============================================================
@@ -133,8 +137,8 @@ code   result          meaning
 ====== =============== ==============================================================
 
 An update is applied only if at least the register's length was shifted since Capture-DR; with
-more, the register keeps the last bits shifted in (daisy chains). A dropped CONFIG, MASK or EXPECT
-update sets the TCK-side LOST_WRITE flag, which every later bundle carries to the clk side; an
+more, the register keeps the last bits shifted in (daisy chains). A dropped CONFIG, MASK, EXPECT
+or CHAINLEN update sets the TCK-side LOST_WRITE flag, which every later bundle carries to the clk side; an
 accepted CONFIG clears it (the CONFIG bundle carries 0). The flag resets in Test-Logic-Reset.
 
 Field layouts, bits from the LSB (the first bit shifted in). Widths: CIW = clog2(NUM_CHAINS),
@@ -175,6 +179,15 @@ field     width      mcu bits pad bits  meaning
 final     1          0        0        1: the final signature; 0: checkpoint ``index``
 index     KW         4:1      3:1      checkpoint j
 signature MISR_W     68:5     35:4     expected signature
+========= ========== ======== ======== ================================================
+
+**CHAINLEN** (update). Length 16 (mcu), 9 (pad). An applied CONFIG sets every entry to 0.
+
+========= ========== ======== ======== ================================================
+field     width      mcu bits pad bits  meaning
+========= ========== ======== ======== ================================================
+chain     CIW        4:0      1:0      chain c
+length    CLW        15:5     8:2      L_c, chain c's length; 0 means L
 ========= ========== ======== ======== ================================================
 
 **CONTROL** (update). Length 3: bit 0 RUN, bit 1 STOP, bit 2 CLEAR. With several bits set, STOP
@@ -237,10 +250,14 @@ Three paths, nothing else crosses.
 * clk side: a request is ``req_sync != ack``. The capture register takes the holding register and
   ``ack`` follows ``req_sync``; the next cycle pulses one write strobe for the target, with the
   payload held until the next capture.
-* The TLR flag is set asynchronously by TRST* and otherwise loads ``state_next == TLR``. ``req``
-  resets to 0 only on a falling edge at which the TLR flag is high and was already high at the
-  previous rising edge, so at least one clk period after the flag rose and while the clk side is
-  adopting. A one-TCK visit to Test-Logic-Reset leaves ``req`` alone (ack already equals it).
+* The TLR flag is set asynchronously by TRST* and otherwise loads ``tlr_next = (state_next ==
+  TLR)``. The crossing takes ``tlr_next`` at every rising edge into two flops that TRST* does not
+  touch; ``req`` resets to 0 only on a falling edge after both are high, that is after the state
+  machine entered or stayed in Test-Logic-Reset at two rising edges in a row. The flag has then
+  been high without a break for over one TCK, and stays high past that falling edge, so the clk
+  side adopts on both sides of the change. A TRST* pulse alone, or a one-TCK visit, leaves
+  ``req`` alone, which is harmless: ``ack`` already equals it. A TRST* edge near a TCK edge
+  cannot fake two synchronous samples.
 * The clk side adopts (``ack = req_sync``, no strobe) while the synchronized TLR flag is high and
   for 3 cycles after it falls, and during clk reset and for 3 cycles after its release.
 * A TLR seen on the clk side sets the access flag TAP_RESET: a TAP reset may have swallowed an
@@ -254,7 +271,8 @@ Three paths, nothing else crosses.
 **Status path, clk to TCK.** The mirror image. The clk side loads the live status word into a held
 snapshot and toggles ``s_req`` whenever the previous one is acknowledged, but not during clk reset,
 nor while the synchronized TLR flag is high, nor for 3 cycles after either. In clk reset alone
-``s_req`` holds, so no request is withdrawn. While the TAP resets both handshake flops go to 0:
+``s_req`` and the snapshot hold, so a request in flight is neither withdrawn nor rewritten: the
+TCK side copies the word it was offered. While the TAP resets both handshake flops go to 0:
 the clk side clears ``s_req`` while the synchronized TLR flag is high, and the TCK side holds
 ``s_ack`` at 0 and copies nothing in Test-Logic-Reset and for 4 rising edges after it, longer
 than that change takes to arrive. Both are then known after power-up, even from X. Otherwise the
@@ -299,7 +317,8 @@ code state       what happens
 * STOP acts only in CHECK..COMPARE. CHECK lasts 3 cycles, shorter than any second JTAG update,
   so over the pins a STOP lands in FLUSH_PRE at the earliest. ABORT drops every ``clk_en`` at once, then ``scan_en``, then
   ``lbist_active``; IDLE within 8 clk cycles of the STOP strobe.
-* CONFIG, MASK and EXPECT writes that arrive in CHECK..ABORT are not applied and set WRITE_BUSY;
+* CONFIG, MASK, EXPECT and CHAINLEN writes that arrive in CHECK..ABORT are not applied and set
+  WRITE_BUSY;
   CONTROL and DIAG writes are always applied. The CONFIG register cannot change during a run, so
   it is the run's copy.
 * ``lbist_active`` is high from FLUSH_PRE to the end of FLUSH_POST, with two idle cycles after it
@@ -336,7 +355,9 @@ Pattern source
   table ``rtl/alb_ps_taps.vh``, generated by ``scripts/gen_ps_taps.py``. Distinct tap sets give
   distinct phases of the m-sequence.
 * The first bit shifted into a chain ends in its last cell: after the L shifts of a load, cell i
-  (0 = nearest ``chain_si``) holds the bit of shift L - 1 - i of that load.
+  (0 = nearest ``chain_si``) holds the bit of shift L - 1 - i of that load. A chain of L_c < L
+  cells keeps the last L_c bits; its unload gives its L_c captured bits, then the first L - L_c
+  bits of the next load, which enter the MISR like any other (they are known).
 * ``chain_si`` is a falling-edge flop: outside FLUSH, LOAD and SHIFT and in reset it is 0; in a
   flush it takes the flush bit, else the phase-shifter bit.
 
@@ -392,8 +413,9 @@ polarity r shows ``o(t) = b_{t-L} ^ inv_c(pass of t-L) ^ r``.
   error either way.
 
 Per chain the first that holds, in this order, is its code: STUCK0 (every pass-0 sample 0), STUCK1
-(every pass-0 sample 1), INVERTED (r_c = 1), LONG (n_c > L + 2), BAD_SEQUENCE (a check
-bit wrong), SHORT (n_c - 2 < L). The lowest-numbered chain with a code gives the run's error.
+(every pass-0 sample 1), INVERTED (r_c = 1), LONG (n_c > L_c + 2), BAD_SEQUENCE (a check
+bit wrong), SHORT (n_c - 2 < L_c), with L_c the chain's length (CHAINLEN, else L). The
+lowest-numbered chain with a code gives the run's error.
 
 Errors, access flags, verdict
 -----------------------------
@@ -403,7 +425,8 @@ code error          cause
 ==== ============== ==================================================================
 0    NONE
 1    ZERO_PATTERNS  N = 0
-2    BAD_CHAIN_LEN  L = 0 or L > MAX_CHAIN_LEN
+2    BAD_CHAIN_LEN  L = 0 or L > MAX_CHAIN_LEN (err_chain 0); else a CHAINLEN entry > L
+                    (err_chain: the lowest such chain)
 3    ZERO_SEED      seed[PRPG_W-1:0] = 0
 4    BAD_POLY       c0 = 0
 5    BAD_CKPT       N > CKPT_DEPTH x 2^k
@@ -421,13 +444,14 @@ code error          cause
   recorded wins until RUN, CLEAR or clk reset.
 * Access flags (clk side, sticky): LOST_WRITE (carried in a bundle), WRITE_BUSY (write during a
   run), MASK_FULL (ADD on a full table), TAP_RESET (TLR seen). An applied CONFIG clears them all,
-  with the mask table and every expected entry; nothing else clears them. RUN with any set ends
+  with the mask table, every expected entry and every CHAINLEN entry; nothing else clears them. RUN with any set ends
   in ERROR ACCESS.
 * With ERROR the failing checkpoint, window and fail_final fields still show what the compare
   found (a chain that broke in the run usually also mismatches).
-* Verdict at DONE: ERROR if an error code is set; else FAIL if a loaded expectation mismatched;
-  else PASS if at least one loaded expectation was compared in the run (a loaded checkpoint the
-  run never reaches is not compared); else NONE.
+* Verdict at DONE: ERROR if an error code is set; else FAIL if a loaded expectation (checkpoint
+  or final) mismatched; else PASS if the final expected signature was loaded, and so compared;
+  else NONE. Checkpoints alone never give PASS: they cover only the patterns up to the last one
+  reached, and a loaded checkpoint the run never reaches is not compared at all.
 
 Tcl layer
 ---------
@@ -442,6 +466,7 @@ command                                                 does
 lbist_config -patterns N -seed S [-shift_div Q] [-poly  CONFIG; -poly defaults to the primitive
 P] [-chain_len L] [-ckpt_log2 K] [-settle S]            polynomial of the PRPG width, -ckpt_log2
                                                         to ceil(log2(N / CKPT_DEPTH))
+lbist_chain_len -chain C -length LC                     CHAINLEN, for each chain shorter than L
 lbist_mask -chain C -from F -to T                       MASK ADD
 lbist_expect SIG [CKPT ...]                             EXPECT of the final and checkpoints 0..
 lbist_run                                               CLEAR if DONE, then RUN
@@ -453,5 +478,5 @@ lbist_stop, lbist_diag                                  STOP; chain lengths, cod
 
 A value that does not fit the configuration (a seed wider than PRPG_W, a chain out of range) is
 refused before any scan. DROPPED_SHORT is an error; DROPPED_BUSY on CONFIG, CONTROL or DIAG is
-retried, and on MASK or EXPECT (which set LOST_WRITE) the writes since the last CONFIG are
-replayed from it.
+retried, and on MASK, EXPECT or CHAINLEN (which set LOST_WRITE) the writes since the last
+CONFIG are replayed from it.

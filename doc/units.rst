@@ -138,7 +138,7 @@ cmp_done                     out  pulse, final compare done
 cmp_fail                     out  reg, a loaded expectation mismatched in this run
 fail_final, fail_ckpt,       out  reg, the failing checkpoint and window
 win_first, win_last
-expect_compared              out  reg, a loaded expectation was compared in this run
+final_compared               out  reg, the final expected signature was loaded and compared in this run
 mask_full_err                out  pulse, ADD on a full table
 diag_ckpt_idx                in   checkpoint number for DIAG
 diag_ckpt_sig, _valid        out  observed checkpoint (registered read)
@@ -165,13 +165,13 @@ state, run_start, clear_cmd, in   from alb_seq
 check_fail, run_abort,
 run_done,
 run_active, cfg_applied
-wr_config, wr_mask,          in   from alb_xing: access flags and the DIAG index
-wr_expect, wr_control,
-wr_diag,
+wr_config, wr_mask,          in   from alb_xing: access flags, the DIAG index and the CHAINLEN
+wr_expect, wr_control,            table (per-chain L_c, in flops)
+wr_diag, wr_chain_len,
 wr_payload, wr_lost_write,
 tap_reset
 mask_full_err                in   from alb_cmp
-cmp_fail .. expect_compared  in   from alb_cmp, for the verdict and STATUS
+cmp_fail .. final_compared   in   from alb_cmp, for the verdict and STATUS
 diag_ckpt_idx                out  to alb_cmp
 diag_ckpt_sig .. final_valid in   from alb_cmp
 status_word                  out  reg [STATUS_WORD_W-1:0], the live status word

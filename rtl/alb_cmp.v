@@ -7,7 +7,7 @@ module alb_cmp #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
@@ -35,7 +35,7 @@ module alb_cmp #(
     fail_ckpt,
     win_first,
     win_last,
-    expect_compared,
+    final_compared,
     mask_full_err,
     diag_ckpt_idx,
     diag_ckpt_sig,
@@ -73,7 +73,7 @@ module alb_cmp #(
   output wire [CKPT_IDX_W-1:0] fail_ckpt;
   output wire [PATTERN_W-1:0] win_first;
   output wire [PATTERN_W-1:0] win_last;
-  output wire expect_compared;
+  output wire final_compared;
   output wire mask_full_err;
   input wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   output wire [MISR_W-1:0] diag_ckpt_sig;
@@ -200,7 +200,7 @@ module alb_cmp #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_compared(expect_compared),
+      .final_compared(final_compared),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
       .diag_ckpt_valid(diag_ckpt_valid),

@@ -7,7 +7,7 @@ module alb_cmp_ckpt #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
@@ -30,7 +30,7 @@ module alb_cmp_ckpt #(
     fail_ckpt,
     win_first,
     win_last,
-    expect_compared,
+    final_compared,
     diag_ckpt_idx,
     diag_ckpt_sig,
     diag_ckpt_valid,
@@ -59,7 +59,7 @@ module alb_cmp_ckpt #(
   output wire [CKPT_IDX_W-1:0] fail_ckpt;
   output wire [PATTERN_W-1:0] win_first;
   output wire [PATTERN_W-1:0] win_last;
-  output wire expect_compared;
+  output wire final_compared;
   input wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   output wire [MISR_W-1:0] diag_ckpt_sig;
   output wire diag_ckpt_valid;
@@ -272,17 +272,17 @@ module alb_cmp_ckpt #(
     end
   end
 
-  // PASS needs a loaded expectation that was compared: a loaded checkpoint the run never
-  // reaches does not count.
-  reg expect_compared_reg;
-  reg expect_compared_next;
+  // PASS needs the final expectation loaded and compared: checkpoints alone cover only the
+  // patterns up to the last one reached, so they feed FAIL and the window but never PASS.
+  reg final_compared_reg;
+  reg final_compared_next;
 
   always @(*) begin
-    expect_compared_next = expect_compared_reg;
+    final_compared_next = final_compared_reg;
     if (run_start) begin
-      expect_compared_next = 1'b0;
-    end else if (ckpt_s3_cmp_reg || (final_decide_reg && final_exp_valid_reg)) begin
-      expect_compared_next = 1'b1;
+      final_compared_next = 1'b0;
+    end else if (final_decide_reg && final_exp_valid_reg) begin
+      final_compared_next = 1'b1;
     end
   end
 
@@ -294,7 +294,7 @@ module alb_cmp_ckpt #(
       exp_valid_reg <= {CKPT_DEPTH{1'b0}};
       final_exp_valid_reg <= 1'b0;
       final_exp_reg <= {MISR_W{1'b0}};
-      expect_compared_reg <= 1'b0;
+      final_compared_reg <= 1'b0;
       ckpt_s1_go_reg <= 1'b0;
       ckpt_s1_idx_reg <= {CKPT_IDX_W{1'b0}};
       ckpt_s2_cmp_reg <= 1'b0;
@@ -320,7 +320,7 @@ module alb_cmp_ckpt #(
       exp_valid_reg <= exp_valid_next;
       final_exp_valid_reg <= final_exp_valid_next;
       final_exp_reg <= final_exp_next;
-      expect_compared_reg <= expect_compared_next;
+      final_compared_reg <= final_compared_next;
       // run_start flushes a checkpoint still in flight from an aborted run
       ckpt_s1_go_reg <= ckpt_hit && !run_start;
       ckpt_s1_idx_reg <= ckpt_j[CKPT_IDX_W-1:0];
@@ -352,7 +352,7 @@ module alb_cmp_ckpt #(
   assign fail_ckpt = fail_ckpt_reg;
   assign win_first = win_first_reg;
   assign win_last = win_last_reg;
-  assign expect_compared = expect_compared_reg;
+  assign final_compared = final_compared_reg;
   assign diag_ckpt_valid = diag_ckpt_valid_reg;
   assign final_sig = final_sig_reg;
   assign final_valid = final_valid_reg;

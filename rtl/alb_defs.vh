@@ -37,6 +37,7 @@ localparam [IR_W-1:0] IR_EXPECT = 5'h0A;
 localparam [IR_W-1:0] IR_CONTROL = 5'h0B;
 localparam [IR_W-1:0] IR_STATUS = 5'h0C;
 localparam [IR_W-1:0] IR_DIAG = 5'h0D;
+localparam [IR_W-1:0] IR_CHAINLEN = 5'h0E;
 localparam [IR_W-1:0] IR_BYPASS = 5'h1F;  // and every undefined code
 localparam [IR_W-1:0] IR_CAPTURE = 5'b00001;  // loaded in Capture-IR
 
@@ -51,6 +52,7 @@ localparam [TGT_W-1:0] TGT_MASK = 3'd1;
 localparam [TGT_W-1:0] TGT_EXPECT = 3'd2;
 localparam [TGT_W-1:0] TGT_CONTROL = 3'd3;
 localparam [TGT_W-1:0] TGT_DIAG = 3'd4;
+localparam [TGT_W-1:0] TGT_CHAINLEN = 3'd5;
 
 // ---------------------------------------------------------------- run states (STATUS.state)
 localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -127,6 +129,13 @@ localparam integer EXP_FINAL_BIT = 0;  // 1: final signature, 0: checkpoint EXP_
 localparam integer EXP_INDEX_LSB = 1;
 localparam integer EXP_SIG_LSB = EXP_INDEX_LSB + CKPT_IDX_W;
 localparam integer EXP_LEN = EXP_SIG_LSB + MISR_W;
+
+// ---------------------------------------------------------------- CHAINLEN DR
+// Expected length of one chain; 0 means the configured length L. An applied CONFIG sets every
+// entry to 0.
+localparam integer CLEN_CHAIN_LSB = 0;
+localparam integer CLEN_LEN_LSB = CLEN_CHAIN_LSB + CHAIN_IDX_W;
+localparam integer CLEN_LEN = CLEN_LEN_LSB + CHAIN_LEN_W;
 
 // ---------------------------------------------------------------- CONTROL DR
 localparam integer CTL_RUN_BIT = 0;

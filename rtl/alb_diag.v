@@ -1,5 +1,5 @@
 // Chain integrity and diagnosis unit: flush test of every chain, configuration checks, sticky
-// errors and access flags, verdict, STATUS and DIAG contents. Wiring of its two sub-blocks.
+// errors and access flags, verdict, STATUS and DIAG contents. Wiring of its three sub-blocks.
 
 module alb_diag #(
     parameter integer NUM_CHAINS = 32,
@@ -7,7 +7,7 @@ module alb_diag #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
@@ -39,6 +39,7 @@ module alb_diag #(
     wr_expect,
     wr_control,
     wr_diag,
+    wr_chain_len,
     wr_payload,
     wr_lost_write,
     tap_reset,
@@ -48,7 +49,7 @@ module alb_diag #(
     fail_ckpt,
     win_first,
     win_last,
-    expect_compared,
+    final_compared,
     diag_ckpt_idx,
     diag_ckpt_sig,
     diag_ckpt_valid,
@@ -65,7 +66,7 @@ module alb_diag #(
   input wire [PRPG_W-1:0] cfg_seed;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PRPG_W-1:0] cfg_poly;  // only c0 is checked here
-  input wire [PAYLOAD_W-1:0] wr_payload;  // only the DIAG index is read here
+  input wire [PAYLOAD_W-1:0] wr_payload;  // only the DIAG and CHAINLEN fields are read here
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CHAIN_LEN_W-1:0] cfg_chain_len;
   input wire [KLOG_W-1:0] cfg_klog;
@@ -90,6 +91,7 @@ module alb_diag #(
   input wire wr_expect;
   input wire wr_control;
   input wire wr_diag;
+  input wire wr_chain_len;
   input wire wr_lost_write;
   input wire tap_reset;
   input wire mask_full_err;
@@ -98,7 +100,7 @@ module alb_diag #(
   input wire [CKPT_IDX_W-1:0] fail_ckpt;
   input wire [PATTERN_W-1:0] win_first;
   input wire [PATTERN_W-1:0] win_last;
-  input wire expect_compared;
+  input wire final_compared;
   output wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   input wire [MISR_W-1:0] diag_ckpt_sig;
   input wire diag_ckpt_valid;
@@ -110,6 +112,32 @@ module alb_diag #(
   wire [ERR_W-1:0] flush_code;
   wire [NUM_CHAINS*MEAS_LEN_W-1:0] chain_len_vec;
   wire [NUM_CHAINS*ERR_W-1:0] chain_code_vec;
+  wire [NUM_CHAINS*CHAIN_LEN_W-1:0] exp_len_vec;
+  wire len_over;
+  wire [CHAIN_IDX_W-1:0] len_over_chain;
+
+  alb_diag_len #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+      .PRPG_W(PRPG_W),
+      .MISR_W(MISR_W),
+      .NUM_DOMAINS(NUM_DOMAINS),
+      .MASK_ENTRIES(MASK_ENTRIES),
+      .CKPT_DEPTH(CKPT_DEPTH),
+      .PATTERN_W(PATTERN_W)
+  ) u_len (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_chain_len(cfg_chain_len),
+      .cfg_applied(cfg_applied),
+      .run_active(run_active),
+      .wr_chain_len(wr_chain_len),
+      .wr_chain(wr_payload[CLEN_CHAIN_LSB+:CHAIN_IDX_W]),
+      .wr_len(wr_payload[CLEN_LEN_LSB+:CHAIN_LEN_W]),
+      .exp_len_vec(exp_len_vec),
+      .len_over(len_over),
+      .len_over_chain(len_over_chain)
+  );
 
   alb_diag_flush #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -123,7 +151,7 @@ module alb_diag #(
   ) u_flush (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_chain_len(cfg_chain_len),
+      .exp_len_vec(exp_len_vec),
       .flush_start(flush_start),
       .shift_pulse(shift_pulse),
       .so_sample(so_sample),
@@ -153,6 +181,8 @@ module alb_diag #(
       .cfg_poly_c0(cfg_poly[0]),
       .cfg_chain_len(cfg_chain_len),
       .cfg_klog(cfg_klog),
+      .len_over(len_over),
+      .len_over_chain(len_over_chain),
       .check_err(check_err),
       .state(state),
       .run_start(run_start),
@@ -167,6 +197,7 @@ module alb_diag #(
       .wr_expect(wr_expect),
       .wr_control(wr_control),
       .wr_diag(wr_diag),
+      .wr_chain_len(wr_chain_len),
       .wr_diag_idx(wr_payload[DIAG_INDEX_LSB+:DIAG_IDX_W]),
       .wr_lost_write(wr_lost_write),
       .tap_reset(tap_reset),
@@ -183,7 +214,7 @@ module alb_diag #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_compared(expect_compared),
+      .final_compared(final_compared),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
       .diag_ckpt_valid(diag_ckpt_valid),

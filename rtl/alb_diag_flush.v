@@ -7,13 +7,13 @@ module alb_diag_flush #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
     clk,
     rst_n,
-    cfg_chain_len,
+    exp_len_vec,
     flush_start,
     shift_pulse,
     so_sample,
@@ -30,7 +30,7 @@ module alb_diag_flush #(
 
   input wire clk;
   input wire rst_n;
-  input wire [CHAIN_LEN_W-1:0] cfg_chain_len;
+  input wire [NUM_CHAINS*CHAIN_LEN_W-1:0] exp_len_vec;  // L_c of every chain, registered
   input wire flush_start;
   input wire shift_pulse;
   input wire [NUM_CHAINS-1:0] so_sample;
@@ -203,15 +203,6 @@ module alb_diag_flush #(
 
   // ---------------------------------------------------------------- per-chain monitors
   wire [NUM_CHAINS-1:0] fail_vec;
-  wire [MEAS_LEN_W-1:0] cfg_len;  // configured length at the measured width
-
-  generate
-    if (MEAS_LEN_W > CHAIN_LEN_W) begin : g_len_ext
-      assign cfg_len = {{(MEAS_LEN_W - CHAIN_LEN_W) {1'b0}}, cfg_chain_len};
-    end else begin : g_len_same
-      assign cfg_len = cfg_chain_len;
-    end
-  endgenerate
 
   genvar c;
   generate
@@ -239,12 +230,21 @@ module alb_diag_flush #(
       reg  [     ERR_W-1:0] code_reg;
       reg  [     ERR_W-1:0] code_next;
 
+      wire [MEAS_LEN_W-1:0] exp_len;  // L_c at the measured width
       wire                  so_bit;
       wire                  expect0_bit;  // pass-0 check: b_(t - n_c + 2)
       wire                  expect_pol_bit;  // polarity check: b_(t - L_c), L_c floored at 0
       wire                  detect;
       wire                  check0;
       wire                  miss;
+
+      if (MEAS_LEN_W > CHAIN_LEN_W) begin : g_len_ext
+        assign exp_len = {
+          {(MEAS_LEN_W - CHAIN_LEN_W) {1'b0}}, exp_len_vec[c*CHAIN_LEN_W+:CHAIN_LEN_W]
+        };
+      end else begin : g_len_same
+        assign exp_len = exp_len_vec[c*CHAIN_LEN_W+:CHAIN_LEN_W];
+      end
 
       assign so_bit = samp_bits_reg[c];
       // b_(t - k) is bit 1 of the 2-bit difference (t - k) mod 4.
@@ -289,8 +289,8 @@ module alb_diag_flush #(
         end
       end
 
-      // Codes in the specification's order; len_reg is floored at 0, so n_c - 2 < L and
-      // n_c > L + 2 compare the same for every legal L >= 1.
+      // Codes in the specification's order; len_reg is floored at 0, so n_c - 2 < L_c and
+      // n_c > L_c + 2 compare the same for every legal L_c >= 1.
       always @* begin
         if (all0_reg) begin
           code_next = ERR_STUCK0;
@@ -298,11 +298,11 @@ module alb_diag_flush #(
           code_next = ERR_STUCK1;
         end else if (r_reg) begin
           code_next = ERR_INVERTED;
-        end else if (!found_reg || (len_reg > cfg_len)) begin
+        end else if (!found_reg || (len_reg > exp_len)) begin
           code_next = ERR_LONG;
         end else if (bad_reg || (chk_cnt_reg != CHECK_BITS)) begin
           code_next = ERR_BAD_SEQUENCE;
-        end else if (len_reg < cfg_len) begin
+        end else if (len_reg < exp_len) begin
           code_next = ERR_SHORT;
         end else begin
           code_next = ERR_NONE;

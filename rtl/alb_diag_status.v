@@ -8,7 +8,7 @@ module alb_diag_status #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
@@ -19,6 +19,8 @@ module alb_diag_status #(
     cfg_poly_c0,
     cfg_chain_len,
     cfg_klog,
+    len_over,
+    len_over_chain,
     check_err,
     state,
     run_start,
@@ -33,6 +35,7 @@ module alb_diag_status #(
     wr_expect,
     wr_control,
     wr_diag,
+    wr_chain_len,
     wr_diag_idx,
     wr_lost_write,
     tap_reset,
@@ -49,7 +52,7 @@ module alb_diag_status #(
     fail_ckpt,
     win_first,
     win_last,
-    expect_compared,
+    final_compared,
     diag_ckpt_idx,
     diag_ckpt_sig,
     diag_ckpt_valid,
@@ -67,6 +70,8 @@ module alb_diag_status #(
   input wire cfg_poly_c0;
   input wire [CHAIN_LEN_W-1:0] cfg_chain_len;
   input wire [KLOG_W-1:0] cfg_klog;
+  input wire len_over;  // a CHAINLEN entry > L, registered
+  input wire [CHAIN_IDX_W-1:0] len_over_chain;  // the lowest such chain
   output wire [ERR_W-1:0] check_err;
   input wire [STATE_W-1:0] state;
   input wire run_start;
@@ -81,6 +86,7 @@ module alb_diag_status #(
   input wire wr_expect;
   input wire wr_control;
   input wire wr_diag;
+  input wire wr_chain_len;
   input wire [DIAG_IDX_W-1:0] wr_diag_idx;
   input wire wr_lost_write;
   input wire tap_reset;
@@ -97,7 +103,7 @@ module alb_diag_status #(
   input wire [CKPT_IDX_W-1:0] fail_ckpt;
   input wire [PATTERN_W-1:0] win_first;
   input wire [PATTERN_W-1:0] win_last;
-  input wire expect_compared;
+  input wire final_compared;  // the final expected signature was loaded and compared
   output wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   input wire [MISR_W-1:0] diag_ckpt_sig;
   input wire diag_ckpt_valid;
@@ -125,9 +131,9 @@ module alb_diag_status #(
   wire lost_write_in;
   wire busy_write;
 
-  assign lost_write_in = (wr_config || wr_mask || wr_expect || wr_control || wr_diag) &&
-      wr_lost_write;
-  assign busy_write = (wr_config || wr_mask || wr_expect) && run_active;
+  assign lost_write_in = (wr_config || wr_mask || wr_expect || wr_control || wr_diag ||
+      wr_chain_len) && wr_lost_write;
+  assign busy_write = (wr_config || wr_mask || wr_expect || wr_chain_len) && run_active;
 
   always @* begin
     acc_next = cfg_applied ? {ACC_W{1'b0}} : acc_reg;  // clear first, then this cycle's sets
@@ -146,11 +152,15 @@ module alb_diag_status #(
   end
 
   // ---------------------------------------------------------------- configuration checks
-  reg  [ERR_W-1:0] check_err_reg;
-  reg  [ERR_W-1:0] check_err_next;
+  reg [ERR_W-1:0] check_err_reg;
+  reg [ERR_W-1:0] check_err_next;
+  reg [CHAIN_IDX_W-1:0] check_chain_reg;  // err_chain of a BAD_CHAIN_LEN from an entry
 
   wire [LIM_W-1:0] ckpt_limit;
   wire [LIM_W-1:0] patterns_l;
+  wire len_bad;  // L itself out of range
+
+  assign len_bad = (cfg_chain_len == {CHAIN_LEN_W{1'b0}}) || (cfg_chain_len > MAX_LEN_C);
 
   assign ckpt_limit = CKPT_DEPTH_L << cfg_klog;
   generate
@@ -164,7 +174,7 @@ module alb_diag_status #(
   always @* begin
     if (cfg_patterns == {PATTERN_W{1'b0}}) begin
       check_err_next = ERR_ZERO_PATTERNS;
-    end else if ((cfg_chain_len == {CHAIN_LEN_W{1'b0}}) || (cfg_chain_len > MAX_LEN_C)) begin
+    end else if (len_bad || len_over) begin
       check_err_next = ERR_BAD_CHAIN_LEN;
     end else if (cfg_seed == {PRPG_W{1'b0}}) begin
       check_err_next = ERR_ZERO_SEED;
@@ -208,8 +218,9 @@ module alb_diag_status #(
     end
     if (err_code_next == ERR_NONE) begin  // the first recorded error wins
       if (check_fail) begin
-        err_code_next  = check_err_reg;
-        err_chain_next = {CHAIN_IDX_W{1'b0}};
+        err_code_next = check_err_reg;
+        err_chain_next = (check_err_reg == ERR_BAD_CHAIN_LEN) ? check_chain_reg :
+            {CHAIN_IDX_W{1'b0}};
         err_phase_next = ERR_PHASE_PRE;
       end else if (flush_done && flush_fail) begin
         err_code_next  = flush_code;
@@ -241,7 +252,7 @@ module alb_diag_status #(
         verdict_next = VERDICT_ERROR;
       end else if (cmp_fail) begin
         verdict_next = VERDICT_FAIL;
-      end else if (expect_compared) begin
+      end else if (final_compared) begin  // checkpoints alone never give PASS
         verdict_next = VERDICT_PASS;
       end else begin
         verdict_next = VERDICT_NONE;
@@ -309,6 +320,7 @@ module alb_diag_status #(
     if (!rst_n) begin
       acc_reg <= {ACC_W{1'b0}};
       check_err_reg <= ERR_NONE;
+      check_chain_reg <= {CHAIN_IDX_W{1'b0}};
       err_code_reg <= ERR_NONE;
       err_chain_reg <= {CHAIN_IDX_W{1'b0}};
       err_phase_reg <= ERR_PHASE_PRE;
@@ -325,6 +337,7 @@ module alb_diag_status #(
     end else begin
       acc_reg <= acc_next;
       check_err_reg <= check_err_next;
+      check_chain_reg <= len_bad ? {CHAIN_IDX_W{1'b0}} : len_over_chain;  // L's own error: no chain
       err_code_reg <= err_code_next;
       err_chain_reg <= err_chain_next;
       err_phase_reg <= err_phase_next;

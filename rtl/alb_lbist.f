@@ -9,6 +9,7 @@ rtl/alb_seq.v
 rtl/alb_cmp_mask.v
 rtl/alb_cmp_ckpt.v
 rtl/alb_cmp.v
+rtl/alb_diag_len.v
 rtl/alb_diag_flush.v
 rtl/alb_diag_status.v
 rtl/alb_diag.v

@@ -6,7 +6,7 @@ module alb_lbist #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16,
     parameter [31:0] IDCODE = 32'h1A1B_0001
@@ -30,7 +30,8 @@ module alb_lbist #(
 
   // Elaboration checks on the configuration.
   generate
-    if (MASK_LEN > PAYLOAD_W || EXP_LEN > PAYLOAD_W || DIAG_IDX_W > PAYLOAD_W) begin : g_bad_payload
+    if (MASK_LEN > PAYLOAD_W || EXP_LEN > PAYLOAD_W || CLEN_LEN > PAYLOAD_W ||
+        DIAG_IDX_W > PAYLOAD_W) begin : g_bad_payload
       initial $error("alb_lbist: CONFIG must be the longest written register");
     end
     if (PRPG_W != 32 && PRPG_W != 64) begin : g_bad_prpg_w
@@ -45,10 +46,15 @@ module alb_lbist #(
     if (NUM_CHAINS > 64 || NUM_CHAINS < 1) begin : g_bad_chains
       initial $error("alb_lbist: NUM_CHAINS must be 1..64 (DIAG index)");
     end
+    // One window per chain at the least: any chain may carry an X source.
+    if (MASK_ENTRIES < NUM_CHAINS) begin : g_bad_mask_entries
+      initial $error("alb_lbist: MASK_ENTRIES must be at least NUM_CHAINS");
+    end
   endgenerate
 
   // ---------------------------------------------------------------- TCK domain
   wire tlr;
+  wire tlr_next;
   wire upd_accept;
   wire [TGT_W-1:0] upd_target;
   wire [PAYLOAD_W-1:0] upd_payload;
@@ -63,6 +69,7 @@ module alb_lbist #(
   wire wr_expect;
   wire wr_control;
   wire wr_diag;
+  wire wr_chain_len;
   wire [PAYLOAD_W-1:0] wr_payload;
   wire wr_lost_write;
   wire tap_reset;
@@ -109,7 +116,7 @@ module alb_lbist #(
   wire [CKPT_IDX_W-1:0] fail_ckpt;
   wire [PATTERN_W-1:0] win_first;
   wire [PATTERN_W-1:0] win_last;
-  wire expect_compared;
+  wire final_compared;
   wire mask_full_err;
   wire [CKPT_IDX_W-1:0] diag_ckpt_idx;
   wire [MISR_W-1:0] diag_ckpt_sig;
@@ -135,6 +142,7 @@ module alb_lbist #(
       .tdo(tdo),
       .tdo_en(tdo_en),
       .tlr(tlr),
+      .tlr_next(tlr_next),
       .upd_accept(upd_accept),
       .upd_target(upd_target),
       .upd_payload(upd_payload),
@@ -156,6 +164,7 @@ module alb_lbist #(
   ) u_xing (
       .tck(tck),
       .tlr(tlr),
+      .tlr_next(tlr_next),
       .upd_accept(upd_accept),
       .upd_target(upd_target),
       .upd_payload(upd_payload),
@@ -170,6 +179,7 @@ module alb_lbist #(
       .wr_expect(wr_expect),
       .wr_control(wr_control),
       .wr_diag(wr_diag),
+      .wr_chain_len(wr_chain_len),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(tap_reset),
@@ -284,7 +294,7 @@ module alb_lbist #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_compared(expect_compared),
+      .final_compared(final_compared),
       .mask_full_err(mask_full_err),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
@@ -331,6 +341,7 @@ module alb_lbist #(
       .wr_expect(wr_expect),
       .wr_control(wr_control),
       .wr_diag(wr_diag),
+      .wr_chain_len(wr_chain_len),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(tap_reset),
@@ -340,7 +351,7 @@ module alb_lbist #(
       .fail_ckpt(fail_ckpt),
       .win_first(win_first),
       .win_last(win_last),
-      .expect_compared(expect_compared),
+      .final_compared(final_compared),
       .diag_ckpt_idx(diag_ckpt_idx),
       .diag_ckpt_sig(diag_ckpt_sig),
       .diag_ckpt_valid(diag_ckpt_valid),

@@ -22,7 +22,7 @@ module alb_lbist_mcu (
       .PRPG_W(64),
       .MISR_W(64),
       .NUM_DOMAINS(4),
-      .MASK_ENTRIES(16),
+      .MASK_ENTRIES(32),
       .CKPT_DEPTH(16),
       .PATTERN_W(16),
       .IDCODE(32'h1A1B_0001)

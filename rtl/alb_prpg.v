@@ -8,7 +8,7 @@ module alb_prpg #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
     /* verilator lint_on UNUSEDPARAM */

@@ -7,7 +7,7 @@ module alb_tap #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16,
     parameter [31:0] IDCODE = 32'h1A1B_0001
@@ -19,6 +19,7 @@ module alb_tap #(
     tdo,
     tdo_en,
     tlr,
+    tlr_next,
     upd_accept,
     upd_target,
     upd_payload,
@@ -37,6 +38,7 @@ module alb_tap #(
   output wire tdo;
   output wire tdo_en;
   output wire tlr;
+  output wire tlr_next;
   output wire upd_accept;
   output wire [TGT_W-1:0] upd_target;
   output wire [PAYLOAD_W-1:0] upd_payload;
@@ -74,7 +76,9 @@ module alb_tap #(
   endfunction
 
   localparam integer BYPASS_LEN = 1;
-  localparam integer WRITE_LEN_MAX = max_len(max_len(CFG_LEN, MASK_LEN), max_len(EXP_LEN, CTL_LEN));
+  localparam integer WRITE_LEN_MAX = max_len(
+      max_len(CFG_LEN, MASK_LEN), max_len(max_len(EXP_LEN, CTL_LEN), CLEN_LEN)
+  );
   localparam integer READ_LEN_MAX = max_len(max_len(STAT_LEN, DIAG_LEN), IDCODE_LEN);
   localparam integer DR_W = max_len(WRITE_LEN_MAX, READ_LEN_MAX);
   localparam integer CNT_W = $clog2(DR_W + 1);
@@ -102,7 +106,6 @@ module alb_tap #(
   reg [TAP_STATE_W-1:0] state_reg;
   reg [TAP_STATE_W-1:0] state_next;
   reg tlr_reg;
-  wire tlr_next;
   reg [IR_W-1:0] ir_shift_reg;
   reg [IR_W-1:0] ir_shift_next;
   reg [IR_W-1:0] ir_reg;
@@ -163,6 +166,8 @@ module alb_tap #(
   end
 
   // High from the edge that enters Test-Logic-Reset, so the crossing sees it before req resets.
+  // tlr_next is also the flag's synchronous part alone: the crossing resets req only after it was
+  // high at two rising edges in a row, which no TRST* edge can fake.
   assign tlr_next = (state_next == TAP_TLR);
 
   always @(posedge tck or negedge trst_sync_n) begin
@@ -213,7 +218,7 @@ module alb_tap #(
   reg [DR_W-1:0] sel_live;  // bits below the register length
   reg [DR_W-1:0] sel_capture;
   reg sel_writable;
-  reg sel_lost_on_drop;  // CONFIG, MASK, EXPECT: a dropped update sets LOST_WRITE
+  reg sel_lost_on_drop;  // CONFIG, MASK, EXPECT, CHAINLEN: a dropped update sets LOST_WRITE
   reg [TGT_W-1:0] sel_target;
 
   wire [DR_W-1:0] result_capture = {{(DR_W - RESULT_W) {1'b0}}, result_reg};
@@ -255,6 +260,15 @@ module alb_tap #(
         sel_writable = 1'b1;
         sel_lost_on_drop = 1'b1;
         sel_target = TGT_EXPECT;
+      end
+      IR_CHAINLEN: begin
+        sel_len = CLEN_LEN[CNT_W-1:0];
+        sel_top = DR_ONE << (CLEN_LEN - 1);
+        sel_live = DR_ONES >> (DR_W - CLEN_LEN);
+        sel_capture = result_capture;
+        sel_writable = 1'b1;
+        sel_lost_on_drop = 1'b1;
+        sel_target = TGT_CHAINLEN;
       end
       IR_CONTROL: begin
         sel_len = CTL_LEN[CNT_W-1:0];

@@ -7,12 +7,13 @@ module alb_xing #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
     tck,
     tlr,
+    tlr_next,
     upd_accept,
     upd_target,
     upd_payload,
@@ -27,6 +28,7 @@ module alb_xing #(
     wr_expect,
     wr_control,
     wr_diag,
+    wr_chain_len,
     wr_payload,
     wr_lost_write,
     tap_reset,
@@ -43,6 +45,7 @@ module alb_xing #(
   // ---------------------------------------------------------------- TCK side
   input wire tck;
   input wire tlr;
+  input wire tlr_next;  // the TAP's synchronous next value of tlr (no TRST* part)
   input wire upd_accept;
   input wire [TGT_W-1:0] upd_target;
   input wire [PAYLOAD_W-1:0] upd_payload;
@@ -59,6 +62,7 @@ module alb_xing #(
   output wire wr_expect;
   output wire wr_control;
   output wire wr_diag;
+  output wire wr_chain_len;
   output wire [PAYLOAD_W-1:0] wr_payload;
   output wire wr_lost_write;
   output wire tap_reset;
@@ -73,6 +77,8 @@ module alb_xing #(
 
   // ================================================================ config path, TCK side
   reg tlr_seen_reg;  // TLR flag as sampled at the last rising edge
+  reg tlr_sync1_reg;  // synchronous TLR value taken at the last rising edge
+  reg tlr_sync2_reg;  // and at the one before
   reg [TGT_W-1:0] hold_target_reg;  // holding register: never reset, loads only on accept
   reg hold_lost_write_reg;
   reg [PAYLOAD_W-1:0] hold_payload_reg;
@@ -80,12 +86,17 @@ module alb_xing #(
   wire req_clear;
 
   always @(posedge tck) begin
-    tlr_seen_reg <= tlr;
+    tlr_seen_reg  <= tlr;
+    tlr_sync1_reg <= tlr_next;
+    tlr_sync2_reg <= tlr_sync1_reg;
   end
 
-  // req returns to 0 only while the flag has been high since the rising edge before and is
-  // still high, so the clk side is adopting on both sides of the change.
-  assign req_clear = tlr_seen_reg && tlr;
+  // req returns to 0 only after the state machine entered or stayed in Test-Logic-Reset at two
+  // rising edges in a row. The flag then has been high without a break for over one TCK and
+  // stays high past this falling edge, so the clk side is adopting on both sides of the change.
+  // TRST* alone sets only the flag: a TRST* just before an edge, or a one-TCK visit, leaves req
+  // alone, which is harmless because ack already equals it.
+  assign req_clear = tlr_sync1_reg && tlr_sync2_reg;
 
   always @(negedge tck) begin
     if (req_clear) begin
@@ -168,6 +179,7 @@ module alb_xing #(
   reg wr_expect_reg;
   reg wr_control_reg;
   reg wr_diag_reg;
+  reg wr_chain_len_reg;
   reg [PAYLOAD_W-1:0] wr_payload_reg;
   reg wr_lost_write_reg;
   wire capture;
@@ -186,12 +198,14 @@ module alb_xing #(
       wr_expect_reg <= 1'b0;
       wr_control_reg <= 1'b0;
       wr_diag_reg <= 1'b0;
+      wr_chain_len_reg <= 1'b0;
     end else begin
       wr_config_reg <= capture && (hold_target_reg == TGT_CONFIG);
       wr_mask_reg <= capture && (hold_target_reg == TGT_MASK);
       wr_expect_reg <= capture && (hold_target_reg == TGT_EXPECT);
       wr_control_reg <= capture && (hold_target_reg == TGT_CONTROL);
       wr_diag_reg <= capture && (hold_target_reg == TGT_DIAG);
+      wr_chain_len_reg <= capture && (hold_target_reg == TGT_CHAINLEN);
     end
   end
 
@@ -208,6 +222,7 @@ module alb_xing #(
   assign wr_expect = wr_expect_reg;
   assign wr_control = wr_control_reg;
   assign wr_diag = wr_diag_reg;
+  assign wr_chain_len = wr_chain_len_reg;
   assign wr_payload = wr_payload_reg;
   assign wr_lost_write = wr_lost_write_reg;
 

@@ -12,6 +12,7 @@
 #define ALB_IR_CONTROL 0x0Bu
 #define ALB_IR_STATUS 0x0Cu
 #define ALB_IR_DIAG 0x0Du
+#define ALB_IR_CHAINLEN 0x0Eu
 #define ALB_IR_BYPASS 0x1Fu  /* and every undefined code */
 #define ALB_IR_CAPTURE 0x01u /* loaded in Capture-IR */
 
@@ -100,7 +101,7 @@
 #define ALB_MCU_PRPG_W 64
 #define ALB_MCU_MISR_W 64
 #define ALB_MCU_NUM_DOMAINS 4
-#define ALB_MCU_MASK_ENTRIES 16
+#define ALB_MCU_MASK_ENTRIES 32
 #define ALB_MCU_CKPT_DEPTH 16
 #define ALB_MCU_PATTERN_W 16
 #define ALB_MCU_MISR_POLY 0x000000000000001Bull /* x^64 + x^4 + x^3 + x + 1, x^64 implicit */
@@ -141,6 +142,13 @@
 #define ALB_MCU_EXPECT_INDEX_W 4
 #define ALB_MCU_EXPECT_SIG_LSB 5
 #define ALB_MCU_EXPECT_SIG_W 64
+
+/* CHAINLEN (update): expected length of one chain, 0 = the configured length */
+#define ALB_MCU_CHAINLEN_LEN 16
+#define ALB_MCU_CHAINLEN_CHAIN_LSB 0
+#define ALB_MCU_CHAINLEN_CHAIN_W 5
+#define ALB_MCU_CHAINLEN_LENGTH_LSB 5
+#define ALB_MCU_CHAINLEN_LENGTH_W 11
 
 /* CONTROL (update) */
 #define ALB_MCU_CONTROL_LEN 3
@@ -237,6 +245,13 @@
 #define ALB_PAD_EXPECT_INDEX_W 3
 #define ALB_PAD_EXPECT_SIG_LSB 4
 #define ALB_PAD_EXPECT_SIG_W 32
+
+/* CHAINLEN (update): expected length of one chain, 0 = the configured length */
+#define ALB_PAD_CHAINLEN_LEN 9
+#define ALB_PAD_CHAINLEN_CHAIN_LSB 0
+#define ALB_PAD_CHAINLEN_CHAIN_W 2
+#define ALB_PAD_CHAINLEN_LENGTH_LSB 2
+#define ALB_PAD_CHAINLEN_LENGTH_W 7
 
 /* CONTROL (update) */
 #define ALB_PAD_CONTROL_LEN 3
