@@ -1,5 +1,5 @@
-# Alphecca-LBIST commands for OpenOCD: lbist_config, lbist_mask, lbist_expect, lbist_run,
-# lbist_status, lbist_stop and lbist_diag over the controller's private JTAG registers.
+# Alphecca-LBIST commands for OpenOCD: lbist_config, lbist_chain_len, lbist_mask, lbist_expect,
+# lbist_run, lbist_status, lbist_stop and lbist_diag over the controller's private JTAG registers.
 # Field layouts follow the specification's "JTAG registers" section, for mcu and pad.
 
 # ---------------------------------------------------------------- configurations
@@ -8,7 +8,7 @@ proc lbist_params {cfg} {
     switch -exact -- $cfg {
         mcu {
             return [dict create num_chains 32 max_chain_len 1024 prpg_w 64 misr_w 64 \
-                num_domains 4 mask_entries 16 ckpt_depth 16 pattern_w 16 \
+                num_domains 4 mask_entries 32 ckpt_depth 16 pattern_w 16 \
                 default_poly 0xb000000000000001]
         }
         pad {
@@ -54,6 +54,7 @@ proc lbist_fields {cfg} {
                          ckpt_log2 4 settle 2] \
         MASK 0x09 [list op 2 chain $ciw first $pw last $pw] \
         EXPECT 0x0a [list final 1 index $kw signature $misr] \
+        CHAINLEN 0x0e [list chain $ciw length $clw] \
         CONTROL 0x0b [list run 1 stop 1 clear 1] \
         STATUS 0x0c [list result 2 state 4 verdict 2 err_code 4 err_chain $ciw err_phase 1 \
                          fail_final 1 fail_ckpt $kw win_first $pw win_last $pw access 4 \
@@ -88,6 +89,8 @@ proc lbist_select {cfg {tap ""}} {
     }
     set lbist(journal) {}
     set lbist(masks) 0
+    # L of the last lbist_config, which lbist_chain_len checks against; unknown until one
+    set lbist(chain_len) ""
     return [list $lbist(cfg) $lbist(tap)]
 }
 
@@ -324,11 +327,11 @@ proc _lbist_write_once {reg bits} {
     }
 }
 
-# A dropped CONFIG, MASK or EXPECT write leaves LOST_WRITE set until the next CONFIG, so the
-# writes since the last CONFIG are replayed from it; CONTROL and DIAG are simply retried.
+# A dropped CONFIG, CHAINLEN, MASK or EXPECT write leaves LOST_WRITE set until the next CONFIG,
+# so the writes since the last CONFIG are replayed from it; CONTROL and DIAG are simply retried.
 proc _lbist_write {reg bits} {
     global lbist
-    set sticky [expr {[lsearch -exact {CONFIG MASK EXPECT} $reg] >= 0}]
+    set sticky [expr {[lsearch -exact {CONFIG CHAINLEN MASK EXPECT} $reg] >= 0}]
     if {$reg eq "CONFIG"} {
         set lbist(journal) [list [list CONFIG $bits]]
     } elseif {$sticky} {
@@ -388,6 +391,8 @@ proc lbist_config {args} {
     set bits [_lbist_put $bits CONFIG seed [dict get $opts seed]]
     set bits [_lbist_put $bits CONFIG poly [dict get $opts poly]]
     set bits [_lbist_put $bits CONFIG chain_len [dict get $opts chain_len]]
+    set chain_len [_lbist_small [dict get $opts chain_len] -chain_len 0 \
+        [expr {(1 << [lindex [_lbist_field CONFIG chain_len] 1]) - 1}]]
     set div [_lbist_small [dict get $opts shift_div] -shift_div 1 16]
     set bits [_lbist_put $bits CONFIG shift_div [expr {$div - 1}]]
     set settle [_lbist_small [dict get $opts settle] -settle 1 4]
@@ -404,11 +409,42 @@ proc lbist_config {args} {
     set bits [_lbist_put $bits CONFIG ckpt_log2 $klog]
 
     _lbist_refuse_during_run lbist_config
-    _lbist_write CONFIG $bits
+    # CONFIG empties the mask table and the chain lengths; the journal restarts with it
+    set lbist(chain_len) $chain_len
     set lbist(masks) 0
+    _lbist_write CONFIG $bits
     set lbist(patterns) $patterns
     set lbist(klog) $klog
     return [dict create patterns $patterns ckpt_log2 $klog shift_div $div settle $settle]
+}
+
+# lbist_chain_len -chain C -length LC: chain C has LC cells, fewer than the configured L, so the
+# flush checks it against LC (0 restores L). Give it after lbist_config, which clears them all.
+proc lbist_chain_len {args} {
+    global lbist
+    set opts [_lbist_opts lbist_chain_len $args {-chain -length}]
+    foreach required {chain length} {
+        if {![dict exists $opts $required]} {
+            error "lbist_chain_len: -$required is required"
+        }
+    }
+    if {$lbist(chain_len) eq ""} {
+        error "lbist_chain_len: no lbist_config yet, so the chain length L is not known"
+    }
+    set chains [dict get $lbist(params) num_chains]
+    set max_len [dict get $lbist(params) max_chain_len]
+    set chain [_lbist_small [dict get $opts chain] -chain 0 [expr {$chains - 1}]]
+    set length [_lbist_small [dict get $opts length] -length 0 $max_len]
+    if {$length > $lbist(chain_len)} {
+        error "lbist_chain_len: -length $length is over the configured chain length\
+            $lbist(chain_len)"
+    }
+    set bits [_lbist_zeros [dict get $lbist(table) CHAINLEN len]]
+    set bits [_lbist_put $bits CHAINLEN chain $chain]
+    set bits [_lbist_put $bits CHAINLEN length $length]
+    _lbist_refuse_during_run lbist_chain_len
+    _lbist_write CHAINLEN $bits
+    return
 }
 
 proc lbist_mask {args} {

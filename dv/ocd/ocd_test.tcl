@@ -23,6 +23,11 @@ foreach case $ALB_CASES {
     echo "ocd_case $name"
     if {[catch {
         lbist_config {*}[dict get $case config]
+        if {[dict exists $case chain_lens]} {
+            foreach chain_len [dict get $case chain_lens] {
+                lbist_chain_len {*}$chain_len
+            }
+        }
         foreach window [dict get $case masks] {
             lbist_mask {*}$window
         }

@@ -89,8 +89,9 @@ def status_line(status):
 
 def make_case(name, patterns, masks=(), expect_ckpts=True, corrupt_ckpt=None,
               corrupt_final=False, shift_div=1, diag=False, stop=False,
-              signatures=model_signatures):
-    """Tcl dict for ocd_test.tcl and the outcome the model predicts for it."""
+              signatures=model_signatures, chain_len=CHAIN_LEN, chain_lens=None):
+    """Tcl dict for ocd_test.tcl and the outcome the model predicts for it; chain_lens
+    {chain: cells} is written with lbist_chain_len."""
     klog = model.default_klog(CFG, patterns)  # the Tcl layer's default
     final, ckpts = signatures(patterns, SEED, klog, masks)
     flip = 1 | (1 << (CFG.misr_w - 1))
@@ -100,12 +101,15 @@ def make_case(name, patterns, masks=(), expect_ckpts=True, corrupt_ckpt=None,
     loaded_final = final ^ flip if corrupt_final else final
     sigs = model.Signatures(final=final, checkpoints=ckpts)
     status = model.expected_status(CFG, patterns, klog, sigs, loaded_ckpts, loaded_final)
-    config = ["-patterns", patterns, "-seed", hex(SEED), "-chain_len", CHAIN_LEN,
+    config = ["-patterns", patterns, "-seed", hex(SEED), "-chain_len", chain_len,
               "-shift_div", shift_div, "-settle", 4]
     ckpt_words = [hex(loaded_ckpts[j]) if j in loaded_ckpts else "-" for j in range(len(ckpts))]
+    length_words = [tcl_list(["-chain", c, "-length", n])
+                    for c, n in sorted((chain_lens or {}).items())]
     tcl = (f"{{name {name} config {tcl_list(config)} "
            f"masks {tcl_list(tcl_list(['-chain', c, '-from', f, '-to', t]) for c, f, t in masks)} "
            f"final {hex(loaded_final)} ckpts {tcl_list(ckpt_words)} diag {int(diag)}"
+           + (f" chain_lens {tcl_list(length_words)}" if chain_lens else "")
            + (" stop 1}" if stop else "}"))
     line = f"ERROR {model.ERR_NAMES[model.ERR_ABORTED]}" if stop else status_line(status)
     return tcl, dict(line=line, final=final, ckpts=ckpts)
@@ -250,6 +254,61 @@ def test_ocd_broken_chain(kind, tmp_path):
         assert before
         for j in before:
             assert f"checkpoint {j} 0x{exp['ckpts'][j]:016x}" in diag
+
+
+# ---------------------------------------------------------------- chains of unequal length
+UNEQUAL_L = 40  # CONFIG's L: the longest chain
+SHORT_CHAINS = {5: 37, 17: 39}  # cells of the shorter chains; the rest have L
+
+
+def unequal_signatures(patterns, seed, klog, masks=()):
+    poly = model.DEFAULT_POLY[CFG.prpg_w]
+    sigs = model.run_behavioural(CFG, patterns, seed, poly, UNEQUAL_L, klog, masks,
+                                 chain_cells=SHORT_CHAINS)
+    return int(sigs.final), [int(v) for v in sigs.checkpoints]
+
+
+UNEQUAL_REFUSALS = f"""
+length_over_L {{lbist_chain_len -chain 3 -length {UNEQUAL_L + 1}}}
+length_chain_32 {{lbist_chain_len -chain 32 -length 5}}
+"""
+
+
+def test_ocd_unequal_chains(tmp_path):
+    """PASS with lbist_chain_len for the short chains; without it the flush reports the lowest
+    short chain. The second run also shows that CONFIG cleared the chain lengths."""
+    cells = [SHORT_CHAINS.get(c, UNEQUAL_L) for c in range(CFG.num_chains)]
+    samples = model.simulate_flush(CFG, [{"len": n} for n in cells])
+    flush_with = model.classify_flush(CFG, UNEQUAL_L, samples, SHORT_CHAINS)
+    flush_without = model.classify_flush(CFG, UNEQUAL_L, samples)
+    assert all(code == model.ERR_NONE for code, _ in flush_with), flush_with
+    bad = [(c, code) for c, (code, _) in enumerate(flush_without) if code]
+    assert bad == [(c, model.ERR_SHORT) for c in sorted(SHORT_CHAINS)], bad
+    short_line = f"ERROR SHORT chain {bad[0][0]} phase pre"
+
+    masks = [(7, 100, 199)]
+    with_tcl, with_exp = make_case("len_given", 1000, masks, diag=True, chain_len=UNEQUAL_L,
+                                   chain_lens=SHORT_CHAINS, signatures=unequal_signatures)
+    without_tcl, _ = make_case("len_missing", 1000, masks, diag=True, chain_len=UNEQUAL_L,
+                               signatures=unequal_signatures)
+    assert with_exp["line"] == "PASS"
+    plusargs = [f"+chain_cells={UNEQUAL_L}"] + \
+        [f"+chain_cells_{c}={n}" for c, n in sorted(SHORT_CHAINS.items())]
+    output = run_session(tmp_path, [with_tcl, without_tcl], UNEQUAL_REFUSALS, plusargs=plusargs)
+
+    status, diag = case_lines(output, "len_given")
+    assert status and status[-1] == with_exp["line"], f"{status[-1:]!r}, model 'PASS'"
+    check_diag(diag, [(length, model.ERR_NAMES[code] if code else "OK")
+                      for code, length in flush_with], with_exp["final"], with_exp["ckpts"])
+    status, diag = case_lines(output, "len_missing")
+    assert status and status[-1] == short_line, f"{status[-1:]!r}, model {short_line!r}"
+    check_diag(diag, [(length, model.ERR_NAMES[code] if code else "OK")
+                      for code, length in flush_without])
+
+    refused = dict(re.findall(r"^ocd_refused (\S+) (.*)$", output, re.M))
+    assert f"over the configured chain length {UNEQUAL_L}" in refused.get("length_over_L", ""), \
+        output[-2000:]
+    assert "out of range 0..31" in refused.get("length_chain_32", ""), output[-2000:]
 
 
 # ---------------------------------------------------------------- multiplier fixture

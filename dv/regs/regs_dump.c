@@ -7,7 +7,7 @@
 
 #define COMMON_NAMES(X)                                                                        \
   X(IR_LEN) X(IR_IDCODE) X(IR_CONFIG) X(IR_MASK) X(IR_EXPECT) X(IR_CONTROL) X(IR_STATUS)       \
-  X(IR_DIAG) X(IR_BYPASS) X(IR_CAPTURE) X(IDCODE) X(IDCODE_LEN) X(BYPASS_LEN)                  \
+  X(IR_DIAG) X(IR_CHAINLEN) X(IR_BYPASS) X(IR_CAPTURE) X(IDCODE) X(IDCODE_LEN) X(BYPASS_LEN)   \
   X(RESULT_LSB) X(RESULT_W) X(RES_OK) X(RES_DROPPED_BUSY) X(RES_DROPPED_SHORT)                 \
   X(ST_IDLE) X(ST_CHECK) X(ST_FLUSH_PRE) X(ST_LOAD) X(ST_CAPTURE) X(ST_SHIFT)                  \
   X(ST_FLUSH_POST) X(ST_COMPARE) X(ST_DONE) X(ST_ABORT)                                        \
@@ -34,6 +34,8 @@
   X(P, MASK_FIRST_LSB) X(P, MASK_FIRST_W) X(P, MASK_LAST_LSB) X(P, MASK_LAST_W)                \
   X(P, EXPECT_LEN) X(P, EXPECT_FINAL_BIT) X(P, EXPECT_INDEX_LSB) X(P, EXPECT_INDEX_W)          \
   X(P, EXPECT_SIG_LSB) X(P, EXPECT_SIG_W) X(P, CONTROL_LEN)                                    \
+  X(P, CHAINLEN_LEN) X(P, CHAINLEN_CHAIN_LSB) X(P, CHAINLEN_CHAIN_W) X(P, CHAINLEN_LENGTH_LSB) \
+  X(P, CHAINLEN_LENGTH_W)                                                                      \
   X(P, STATUS_LEN) X(P, STATUS_RESULT_LSB) X(P, STATUS_RESULT_W) X(P, STATUS_STATE_LSB)        \
   X(P, STATUS_STATE_W) X(P, STATUS_VERDICT_LSB) X(P, STATUS_VERDICT_W)                         \
   X(P, STATUS_ERR_CODE_LSB) X(P, STATUS_ERR_CODE_W) X(P, STATUS_ERR_CHAIN_LSB)                 \

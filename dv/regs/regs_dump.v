@@ -6,7 +6,7 @@ module regs_dump;
   parameter integer PRPG_W = 64;
   parameter integer MISR_W = 64;
   parameter integer NUM_DOMAINS = 4;
-  parameter integer MASK_ENTRIES = 16;
+  parameter integer MASK_ENTRIES = 32;
   parameter integer CKPT_DEPTH = 16;
   parameter integer PATTERN_W = 16;
   parameter [31:0] IDCODE = 32'h0;  // from the configuration's top-level binding
@@ -25,6 +25,7 @@ module regs_dump;
     $display("IR_CONTROL %0d", IR_CONTROL);
     $display("IR_STATUS %0d", IR_STATUS);
     $display("IR_DIAG %0d", IR_DIAG);
+    $display("IR_CHAINLEN %0d", IR_CHAINLEN);
     $display("IR_BYPASS %0d", IR_BYPASS);
     $display("IR_CAPTURE %0d", IR_CAPTURE);
     $display("IDCODE %0d", IDCODE);
@@ -134,6 +135,11 @@ module regs_dump;
     $display("EXPECT_SIG_LSB %0d", EXP_SIG_LSB);
     $display("EXPECT_SIG_W %0d", EXP_LEN - EXP_SIG_LSB);
     $display("CONTROL_LEN %0d", CTL_LEN);
+    $display("CHAINLEN_LEN %0d", CLEN_LEN);
+    $display("CHAINLEN_CHAIN_LSB %0d", CLEN_CHAIN_LSB);
+    $display("CHAINLEN_CHAIN_W %0d", CLEN_LEN_LSB - CLEN_CHAIN_LSB);
+    $display("CHAINLEN_LENGTH_LSB %0d", CLEN_LEN_LSB);
+    $display("CHAINLEN_LENGTH_W %0d", CLEN_LEN - CLEN_LEN_LSB);
 
     $display("STATUS_LEN %0d", STAT_LEN);
     $display("STATUS_RESULT_LSB %0d", LSB_IMPLICIT);

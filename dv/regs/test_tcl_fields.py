@@ -1,5 +1,6 @@
-"""sw/alb_lbist.tcl against sw/alb_lbist_regs.h: the Tcl layer's register table per configuration,
-and its writes and refusals, run under tclsh with irscan/drscan replaced by a recording stub."""
+"""sw/alb_lbist.tcl against sw/alb_lbist_regs.h (and CHAINLEN against the specification's table):
+the register table per configuration, writes, replays and refusals, run under tclsh with
+irscan/drscan replaced by a recording stub."""
 
 import re
 import shutil
@@ -16,7 +17,7 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 import alb_model as model  # noqa: E402
 
 CONFIGS = ["mcu", "pad"]
-PER_CONFIG_REGS = ["CONFIG", "MASK", "EXPECT", "CONTROL", "STATUS", "DIAG", "DITEM"]
+PER_CONFIG_REGS = ["CONFIG", "MASK", "EXPECT", "CHAINLEN", "CONTROL", "STATUS", "DIAG", "DITEM"]
 # Tcl field names whose header stem differs from the upper-cased name
 HEADER_STEM = {("EXPECT", "signature"): "SIG", ("DITEM", "signature"): "SIG",
                ("DITEM", "length"): "LEN"}
@@ -244,3 +245,149 @@ puts $msg
 """)
     code, msg = out.strip().split("\n")
     assert code == "1" and "DROPPED_SHORT" in msg
+
+
+# ---------------------------------------------------------------- CHAINLEN
+# Typed from the specification's CHAINLEN table (IR 0x0E): (lsb, width) per field and length.
+SPEC_CHAINLEN_IR = 0x0E
+SPEC_STATUS_IR = 0x0C
+SPEC_CHAINLEN = {"mcu": dict(length=16, fields={"chain": (0, 5), "length": (5, 11)}),
+                 "pad": dict(length=9, fields={"chain": (0, 2), "length": (2, 7)})}
+SPEC_MAX_CHAIN_LEN = {"mcu": 1024, "pad": 64}
+SPEC_NUM_CHAINS = {"mcu": 32, "pad": 4}
+SPEC_IR_NAMES = {0x08: "CONFIG", 0x09: "MASK", 0x0A: "EXPECT", SPEC_CHAINLEN_IR: "CHAINLEN",
+                 SPEC_STATUS_IR: "STATUS"}
+
+
+def ir_sequence(out):
+    return [SPEC_IR_NAMES[int(line.split()[0], 0)] for line in out.splitlines()]
+
+
+def spec_field(value, cfg, name):
+    lsb, width = SPEC_CHAINLEN[cfg]["fields"][name]
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+@pytest.mark.parametrize("cfg,chain_len,chain,length", [
+    ("mcu", 1024, 31, 1023), ("mcu", 40, 5, 37), ("mcu", 40, 0, 0),
+    ("pad", 64, 3, 63), ("pad", 40, 1, 37)])
+def test_chain_len_packing(cfg, chain_len, chain, length):
+    out = run_tcl(f"""
+lbist_select {cfg} alb.tap
+lbist_config -patterns 16 -seed 1 -chain_len {chain_len}
+set ::calls {{}}
+lbist_chain_len -chain {chain} -length {length}
+foreach scan [scans] {{ puts $scan }}
+""")
+    scans = [line.split() for line in out.splitlines()]
+    # refused-during-run check, the CHAINLEN scan, the STATUS read of its result
+    assert [int(s[0], 0) for s in scans] == [SPEC_STATUS_IR, SPEC_CHAINLEN_IR, SPEC_STATUS_IR]
+    _, scan_len, value_hex = scans[1]
+    value = int(value_hex, 16)
+    assert int(scan_len) == SPEC_CHAINLEN[cfg]["length"]
+    assert value < 1 << SPEC_CHAINLEN[cfg]["length"]
+    assert spec_field(value, cfg, "chain") == chain
+    assert spec_field(value, cfg, "length") == length
+
+
+@pytest.mark.parametrize("cfg,chain_len,command,message", [
+    ("mcu", 1024, f"lbist_chain_len -chain {SPEC_NUM_CHAINS['mcu']} -length 5",
+     "out of range 0..31"),
+    ("pad", 64, f"lbist_chain_len -chain {SPEC_NUM_CHAINS['pad']} -length 5",
+     "out of range 0..3"),
+    ("mcu", 40, "lbist_chain_len -chain 5 -length 41", "over the configured chain length 40"),
+    ("pad", 40, "lbist_chain_len -chain 1 -length 41", "over the configured chain length 40"),
+    # L over MAX_CHAIN_LEN is the controller's BAD_CHAIN_LEN; the layer still bounds LC by MAX
+    ("mcu", 1500, f"lbist_chain_len -chain 5 -length {SPEC_MAX_CHAIN_LEN['mcu'] + 1}",
+     "out of range 0..1024"),
+    ("pad", 100, f"lbist_chain_len -chain 1 -length {SPEC_MAX_CHAIN_LEN['pad'] + 1}",
+     "out of range 0..64"),
+    ("mcu", 40, "lbist_chain_len -chain 5", "-length is required"),
+    ("mcu", 40, "lbist_chain_len -chain 5 -length 0x", "is not a number"),
+    ("mcu", None, "lbist_chain_len -chain 5 -length 3", "no lbist_config yet"),
+])
+def test_chain_len_refused_before_any_scan(cfg, chain_len, command, message):
+    config = "" if chain_len is None else f"lbist_config -patterns 16 -seed 1 -chain_len {chain_len}"
+    out = run_tcl(f"""
+lbist_select {cfg} alb.tap
+{config}
+set ::calls {{}}
+puts [catch {{{command}}} msg]
+puts $msg
+puts [llength $::calls]
+""")
+    code, msg, calls = out.strip().split("\n")
+    assert code == "1" and message in msg, msg
+    assert calls == "0", f"{calls} scan calls before the refusal"
+
+
+def test_dropped_busy_chain_len_replays_from_config():
+    """CHAINLEN sets LOST_WRITE when dropped, like MASK: CONFIG, then the CHAINLEN again."""
+    out = run_tcl("""
+lbist_config -patterns 16 -seed 1 -chain_len 40
+set ::calls {}
+set ::status_results {0 1}
+lbist_chain_len -chain 5 -length 37
+foreach scan [scans] { puts [lindex $scan 0] }
+""")
+    assert ir_sequence(out) == ["STATUS", "CHAINLEN", "STATUS", "CONFIG", "STATUS", "CHAINLEN",
+                                "STATUS"]
+
+
+def test_dropped_busy_mask_replays_chain_len():
+    """The replay after a dropped MASK rewrites CONFIG, the chain lengths and the windows."""
+    out = run_tcl("""
+lbist_config -patterns 16 -seed 1 -chain_len 40
+lbist_chain_len -chain 5 -length 37
+lbist_chain_len -chain 17 -length 39
+set ::calls {}
+set ::status_results {0 1}
+lbist_mask -chain 7 -from 0 -to 15
+foreach scan [scans] { puts $scan }
+""")
+    scans = [line.split() for line in out.splitlines()]
+    assert ir_sequence(out) == ["STATUS", "MASK", "STATUS", "CONFIG", "STATUS", "CHAINLEN",
+                                "STATUS", "CHAINLEN", "STATUS", "MASK", "STATUS"]
+    replayed = [int(s[2], 16) for s in scans if int(s[0], 0) == SPEC_CHAINLEN_IR]
+    assert [(spec_field(v, "mcu", "chain"), spec_field(v, "mcu", "length")) for v in replayed] \
+        == [(5, 37), (17, 39)]
+
+
+def test_config_forgets_chain_lens():
+    """A new lbist_config clears the chain lengths: not replayed, and LC checked against its L."""
+    out = run_tcl("""
+lbist_config -patterns 16 -seed 1 -chain_len 40
+lbist_chain_len -chain 5 -length 37
+lbist_config -patterns 16 -seed 1 -chain_len 20
+puts [catch {lbist_chain_len -chain 5 -length 37} msg]
+puts $msg
+set ::calls {}
+set ::status_results {0 1}
+lbist_mask -chain 7 -from 0 -to 15
+foreach scan [scans] { puts [lindex $scan 0] }
+""")
+    code, msg, *irs = out.strip().split("\n")
+    assert code == "1" and "over the configured chain length 20" in msg, msg
+    assert ir_sequence("\n".join(irs)) == ["STATUS", "MASK", "STATUS", "CONFIG", "STATUS",
+                                           "MASK", "STATUS"]
+
+
+@pytest.mark.parametrize("cfg,windows", [("mcu", 32), ("pad", 4)])  # spec MASK_ENTRIES
+def test_mask_table_size(cfg, windows):
+    """Every window of the table is written; the next one is refused before its scan."""
+    out = run_tcl(f"""
+lbist_select {cfg} alb.tap
+lbist_config -patterns 16 -seed 1
+for {{set w 0}} {{$w < {windows}}} {{incr w}} {{
+    lbist_mask -chain [expr {{$w % {SPEC_NUM_CHAINS[cfg]}}}] -from $w -to $w
+}}
+puts [llength [lsearch -all -index 0 [scans] 0x09]]
+set ::calls {{}}
+puts [catch {{lbist_mask -chain 0 -from 0 -to 1}} msg]
+puts $msg
+puts [llength $::calls]
+""")
+    written, code, msg, calls = out.strip().split("\n")
+    assert int(written) == windows
+    assert code == "1" and f"holds {windows} windows" in msg, msg
+    assert calls == "0"
