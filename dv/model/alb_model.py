@@ -1,6 +1,7 @@
 """Alphecca-LBIST transaction-level reference model: PRPG and phase shifter, behavioural chains,
 X-masked MISR with checkpoints, CHECK, failing window and chain flush, written from the
-specification ("Pattern source", "Compaction", "Chain flush", "Errors, access flags, verdict")."""
+specification ("Integration", "Pattern source", "Compaction", "Chain flush", "Errors, access
+flags, verdict")."""
 
 import argparse
 import math
@@ -28,7 +29,7 @@ class Cfg:
 
 
 CONFIGS = {
-    "mcu": Cfg(32, 1024, 64, 64, 4, 16, 16, 16),
+    "mcu": Cfg(32, 1024, 64, 64, 4, 32, 16, 16),
     "pad": Cfg(4, 64, 32, 32, 1, 4, 8, 16),
     "one": Cfg(1, 64, 32, 32, 1, 4, 8, 16),  # dv-only bring-up: pad with one chain
 }
@@ -246,9 +247,36 @@ def ps_taps(prpg_w, num_chains, path=PS_TAPS_FILE):
 # ---------------------------------------------------------------- CHECK
 
 
-def check_config(cfg, patterns, seed, poly, chain_len, klog, access=0):
+def _chainlen_entries(cfg, chain_lens):
+    """{chain: entry} as CHAINLEN holds them (length truncated to CLW bits)."""
+    entries = {}
+    for chain, length in (chain_lens or {}).items():
+        if not 0 <= chain < cfg.num_chains:
+            raise ValueError(f"CHAINLEN entry for chain {chain}, configuration has {cfg.num_chains}")
+        entries[chain] = length & ((1 << chain_len_w(cfg)) - 1)
+    return entries
+
+
+def expected_lens(cfg, chain_len, chain_lens=None):
+    """L_c of every chain: its CHAINLEN entry, or L where there is none or it is 0."""
+    entries = _chainlen_entries(cfg, chain_lens)
+    return [entries.get(c) or chain_len for c in range(cfg.num_chains)]
+
+
+def check_chain(cfg, chain_len, chain_lens):
+    """err_chain of a BAD_CHAIN_LEN from CHAINLEN: the lowest chain whose entry exceeds L, else 0
+    (also 0 when L itself is out of range: that error concerns no chain)."""
+    chain_len &= (1 << chain_len_w(cfg)) - 1
+    if chain_len == 0 or chain_len > cfg.max_chain_len:
+        return 0
+    over = [c for c, length in _chainlen_entries(cfg, chain_lens).items() if length > chain_len]
+    return min(over) if over else 0
+
+
+def check_config(cfg, patterns, seed, poly, chain_len, klog, access=0, chain_lens=None):
     """First failing check in CHECK order, ERR_NONE if the run may start. Values are taken as
-    the CONFIG fields hold them (truncated to the field widths)."""
+    the CONFIG and CHAINLEN fields hold them (truncated to the field widths)."""
+    entries = _chainlen_entries(cfg, chain_lens)
     patterns &= (1 << cfg.pattern_w) - 1
     seed &= (1 << cfg.prpg_w) - 1
     poly &= (1 << cfg.prpg_w) - 1
@@ -257,6 +285,8 @@ def check_config(cfg, patterns, seed, poly, chain_len, klog, access=0):
     if patterns == 0:
         return ERR_ZERO_PATTERNS
     if chain_len == 0 or chain_len > cfg.max_chain_len:
+        return ERR_BAD_CHAIN_LEN
+    if any(length > chain_len for length in entries.values()):
         return ERR_BAD_CHAIN_LEN
     if seed == 0:
         return ERR_ZERO_SEED
@@ -281,7 +311,8 @@ def default_klog(cfg, patterns):
 
 
 def prpg_loads(cfg, seed, poly, chain_len, n_loads):
-    """uint8 [n_loads, num_chains, chain_len]; cell i holds the bit of shift L-1-i of its load."""
+    """uint8 [n_loads, num_chains, chain_len]; cell i holds the bit of shift L-1-i of its load.
+    A chain of L_c < L cells keeps cells 0 .. L_c-1 (the last L_c bits shifted in)."""
     width = cfg.prpg_w
     total = n_loads * chain_len
     states = lfsr_states(seed, poly, width, total)
@@ -302,12 +333,42 @@ def _chain_f(cells, chain):
     return nxt1 ^ (cells & nxt2) ^ k
 
 
-def chain_capture(cfg, loads):
-    """Response F(F(load)) of each behavioural chain, same shape as loads [..., C, L]."""
+def _chain_cells(chain_len, num_chains, chain_cells):
+    """[cells] per chain: chain_cells {chain: cells} for the shorter ones, L for the others."""
+    cells = [chain_len] * num_chains
+    for chain, count in (chain_cells or {}).items():
+        if not 0 <= chain < num_chains:
+            raise ValueError(f"chain {chain} out of range 0..{num_chains - 1}")
+        if not 1 <= count <= chain_len:
+            raise ValueError(f"chain {chain} of {count} cells: a run needs 1..L = {chain_len}")
+        cells[chain] = count
+    return cells
+
+
+def chain_capture(cfg, loads, chain_cells=None):
+    """Response F(F(load)) of each behavioural chain, same shape as loads [..., C, L]. A chain
+    of chain_cells[c] < L cells captures on cells 0 .. L_c-1 only; its cells past L_c read 0."""
     loads = np.asarray(loads, dtype=np.uint8)
     out = np.empty_like(loads)
+    cells = _chain_cells(loads.shape[-1], loads.shape[-2], chain_cells)
     for c in range(loads.shape[-2]):
-        out[..., c, :] = _chain_f(_chain_f(loads[..., c, :], c), c)
+        n = cells[c]
+        out[..., c, :n] = _chain_f(_chain_f(loads[..., c, :n], c), c)
+        out[..., c, n:] = 0
+    return out
+
+
+def chain_unloads(cfg, loads, chain_cells=None):
+    """Unloads [N, C, L] (cell L-1 leaves first) from the N + 1 loads [N + 1, C, L]. A chain of
+    L_c < L cells gives its L_c captured bits, then the first L - L_c bits of the next load."""
+    loads = np.asarray(loads, dtype=np.uint8)
+    length = loads.shape[-1]
+    out = chain_capture(cfg, loads[:-1], chain_cells)
+    for c, n in enumerate(_chain_cells(length, loads.shape[-2], chain_cells)):
+        if n < length:
+            # slot L-1-j leaves at shift j: captured bits in slots L-L_c.., next load's shifts 0..
+            out[:, c, length - n:] = out[:, c, :n].copy()
+            out[:, c, :length - n] = loads[1:, c, n:]
     return out
 
 
@@ -377,14 +438,14 @@ def misr_reference(cfg, unloads, masks=()):
     return misr
 
 
-def run_behavioural(cfg, patterns, seed, poly, chain_len, klog, masks=()):
-    """Signatures of a run on behavioural chains: LOAD, then N x (capture, SHIFT)."""
+def run_behavioural(cfg, patterns, seed, poly, chain_len, klog, masks=(), chain_cells=None):
+    """Signatures of a run on behavioural chains: LOAD, then N x (capture, SHIFT).
+    chain_cells {chain: cells} for chains shorter than L; the others have L cells."""
     err = check_config(cfg, patterns, seed, poly, chain_len, klog)
     if err:
         raise ValueError(f"configuration refused at CHECK: {ERR_NAMES[err]}")
     loads = prpg_loads(cfg, seed, poly, chain_len, patterns + 1)
-    responses = chain_capture(cfg, loads[:patterns])
-    return compact(cfg, responses, klog, masks)
+    return compact(cfg, chain_unloads(cfg, loads, chain_cells), klog, masks)
 
 
 # ---------------------------------------------------------------- failing window and verdict
@@ -410,9 +471,8 @@ def expected_status(cfg, patterns, klog, sigs, expected_ckpts, expected_final):
         status.update(verdict=VERDICT_FAIL, fail_final=1, win_last=patterns - 1,
                       win_first=(last_match + 1) * interval if last_match is not None else 0)
         return status
-    # PASS needs a compared expectation: a loaded checkpoint the run never reaches is not one.
-    reached = [j for j in expected_ckpts if j < patterns // interval]
-    if reached or expected_final is not None:
+    # PASS needs the final compare: checkpoints cover only the patterns up to the last reached
+    if expected_final is not None:
         status["verdict"] = VERDICT_PASS
     return status
 
@@ -491,12 +551,14 @@ def simulate_flush(cfg, chains, seed=1):
     return samples
 
 
-def classify_flush(cfg, chain_len, samples):
-    """[(code, measured_length)] per chain from the flush samples."""
+def classify_flush(cfg, chain_len, samples, chain_lens=None):
+    """[(code, measured_length)] per chain from the flush samples, LONG and SHORT judged against
+    L_c (chain_lens {chain: CHAINLEN entry}, 0 or none meaning L)."""
     m = cfg.max_chain_len
     zeros = m + 16
     pass0 = m + 18
     passes = flush_passes(cfg)
+    lens = expected_lens(cfg, chain_len, chain_lens)
     # o(t) for t from the start of pass 0
     obs = samples[zeros:]
 
@@ -505,6 +567,7 @@ def classify_flush(cfg, chain_len, samples):
 
     results = []
     for c in range(samples.shape[1]):
+        expected_len = lens[c] if c < len(lens) else chain_len
         o = obs[:, c]
         p0 = o[:pass0]
         r = int(o[0])
@@ -520,7 +583,7 @@ def classify_flush(cfg, chain_len, samples):
         if r == 1:
             results.append((ERR_INVERTED, measured))
             continue
-        if n is None or n > chain_len + 2:
+        if n is None or n > expected_len + 2:
             results.append((ERR_LONG, measured))
             continue
         good = all(int(o[n + j]) == seq(2 + j) ^ r for j in range(1, FLUSH_CHECK_BITS + 1))
@@ -532,19 +595,27 @@ def classify_flush(cfg, chain_len, samples):
                     good = False
         if not good:
             results.append((ERR_BAD_SEQUENCE, measured))
-        elif measured < chain_len:
+        elif measured < expected_len:
             results.append((ERR_SHORT, measured))
         else:
             results.append((ERR_NONE, measured))
     return results
 
 
-def flush_codes(cfg, chain_len, chains):
+def flush_codes(cfg, chain_len, chains, chain_lens=None):
     """[(code, measured_length)] per chain model (see simulate_flush for the keys)."""
-    return classify_flush(cfg, chain_len, simulate_flush(cfg, chains))
+    return classify_flush(cfg, chain_len, simulate_flush(cfg, chains), chain_lens)
 
 
 # ---------------------------------------------------------------- command line
+
+
+def _parse_chain_cells(text):
+    try:
+        chain, cells = (int(v, 0) for v in text.split(":"))
+    except ValueError:
+        raise argparse.ArgumentTypeError(f"chain cells {text!r} is not chain:cells")
+    return chain, cells
 
 
 def _parse_mask(text):
@@ -564,6 +635,8 @@ def main(argv=None):
     parser.add_argument("--chain-len", type=lambda v: int(v, 0), required=True)
     parser.add_argument("--klog", type=lambda v: int(v, 0), required=True)
     parser.add_argument("--mask", type=_parse_mask, action="append", default=[])
+    parser.add_argument("--chain-cells", type=_parse_chain_cells, action="append", default=[],
+                        help="chain:cells for a chain shorter than --chain-len")
     args = parser.parse_args(argv)
     cfg = CONFIGS[args.config]
     poly = DEFAULT_POLY[cfg.prpg_w] if args.poly is None else args.poly
@@ -571,7 +644,8 @@ def main(argv=None):
     if err:
         print(f"error {ERR_NAMES[err]}")
         return 1
-    sigs = run_behavioural(cfg, args.patterns, args.seed, poly, args.chain_len, args.klog, args.mask)
+    sigs = run_behavioural(cfg, args.patterns, args.seed, poly, args.chain_len, args.klog, args.mask,
+                           dict(args.chain_cells))
     digits = cfg.misr_w // 4
     print(f"final 0x{sigs.final:0{digits}x}")
     for j, sig in enumerate(sigs.checkpoints):

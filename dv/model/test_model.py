@@ -441,3 +441,210 @@ def test_flush_samples_follow_formula():
                 s = max(k for k, st in enumerate(starts) if st <= i)
                 expected = ((i >> 1) & 1) ^ (((c >> (s - 1)) & 1) if s else 0)
             assert samples[zeros + t, c] == expected, (c, t)
+
+
+# ---------------------------------------------------------------- unequal chains, CHAINLEN, verdict
+
+
+def serial_run(cfg, patterns, seed, poly, chain_len, klog, chain_cells):
+    """Plain shift-register run: per-shift PRPG bits, per-chain cell lists, bit-serial MISR.
+    Returns the bits leaving each chain per pattern (in shift order) and the signatures."""
+    taps = m.ps_taps(cfg.prpg_w, cfg.num_chains)
+    cells = [[0] * chain_cells.get(c, chain_len) for c in range(cfg.num_chains)]
+    state = seed
+    width = cfg.misr_w
+
+    def shift():
+        nonlocal state
+        leaving = [chain[-1] for chain in cells]
+        for c, (a, b, e) in enumerate(taps):
+            bit = ((state >> a) ^ (state >> b) ^ (state >> e)) & 1
+            cells[c] = [bit] + cells[c][:-1]  # cell 0 nearest chain_si
+        state = m.lfsr_step(state, poly, cfg.prpg_w)
+        return leaving
+
+    def capture_edge(c, x):
+        n = len(x)
+        return [x[(i + 1) % n] ^ (x[i] & x[(i + 2) % n]) ^ int((c + i) % 3 == 0) for i in range(n)]
+
+    for _ in range(chain_len):
+        shift()
+    streams, checkpoints, misr = [], [], 0
+    for p in range(patterns):
+        for c in range(cfg.num_chains):
+            cells[c] = capture_edge(c, capture_edge(c, cells[c]))  # launch, capture
+        stream = [[] for _ in range(cfg.num_chains)]
+        for _ in range(chain_len):
+            leaving = shift()
+            word = 0
+            for c, bit in enumerate(leaving):
+                stream[c].append(bit)
+                word ^= bit << (c % width)
+            misr = m.lfsr_step(misr, m.MISR_POLY[width], width) ^ word
+        streams.append(stream)
+        if (p + 1) % (1 << klog) == 0:
+            checkpoints.append(misr)
+    return streams, m.Signatures(final=misr, checkpoints=checkpoints)
+
+
+def test_short_chain_unload_by_hand():
+    # pad, L = 5, chain 1 of 3 cells, one pattern. Load 0 cells 0..4 = 0 0 1 1 1: the chain keeps
+    # 0 0 1. Capture (k at cell 2): F(001) = 011, F(011) = 110. Unload leaves cells 2, 1, 0 =
+    # 0 1 1, then shifts 0, 1 of load 1 (its cells 4, 3 = 0 1): 0 1 1 0 1. Slot L-1-j leaves at
+    # shift j, so the unload row reads 1 0 1 1 0.
+    loads = np.zeros((2, PAD.num_chains, 5), dtype=np.uint8)
+    loads[0, 1] = [0, 0, 1, 1, 1]
+    loads[1, 1] = [1, 1, 0, 1, 0]
+    unloads = m.chain_unloads(PAD, loads, {1: 3})
+    assert unloads.shape == (1, PAD.num_chains, 5)
+    assert unloads[0, 1].tolist() == [1, 0, 1, 1, 0]
+    assert m.chain_capture(PAD, loads[:1], {1: 3})[0, 1].tolist() == [1, 1, 0, 0, 0]
+    # chains of L cells are unchanged by a shorter neighbour
+    assert (unloads[0, [0, 2, 3]] == m.chain_capture(PAD, loads[:1])[0, [0, 2, 3]]).all()
+
+
+def test_short_chain_run_matches_serial():
+    # pad, L = 5, chain 2 of 3 cells, two patterns: streams and signatures bit by bit
+    seed, poly, length, patterns = 0x2D5A, m.DEFAULT_POLY[32], 5, 2
+    streams, serial = serial_run(PAD, patterns, seed, poly, length, 0, {2: 3})
+    loads = m.prpg_loads(PAD, seed, poly, length, patterns + 1)
+    unloads = m.chain_unloads(PAD, loads, {2: 3})
+    for p in range(patterns):
+        for c in range(PAD.num_chains):
+            assert [int(unloads[p, c, length - 1 - j]) for j in range(length)] == streams[p][c], (p, c)
+    # the short chain's last L - L_c bits are pattern p + 1's first shifts
+    for p in range(patterns):
+        assert streams[p][2][3:] == [int(loads[p + 1, 2, length - 1 - t]) for t in range(2)]
+    assert m.run_behavioural(PAD, patterns, seed, poly, length, 0, chain_cells={2: 3}) == serial
+    assert m.run_behavioural(PAD, patterns, seed, poly, length, 0) != serial
+
+
+def test_unequal_chains_mcu_match_serial():
+    seed, poly, length, patterns, klog = 0x0F1E2D3C4B5A6978, m.DEFAULT_POLY[64], 20, 6, 1
+    chain_cells = {0: 1, 5: 19, 9: 2, 31: 7}
+    _, serial = serial_run(MCU, patterns, seed, poly, length, klog, chain_cells)
+    masks = [(9, 1, 2)]
+    assert m.run_behavioural(MCU, patterns, seed, poly, length, klog, chain_cells=chain_cells) == serial
+    masked = m.run_behavioural(MCU, patterns, seed, poly, length, klog, masks, chain_cells)
+    assert masked != serial
+    # cells = L is a chain of full length
+    assert (m.run_behavioural(MCU, patterns, seed, poly, length, klog, chain_cells={3: length})
+            == m.run_behavioural(MCU, patterns, seed, poly, length, klog))
+
+
+def test_chain_cells_refused():
+    with pytest.raises(ValueError):
+        m.run_behavioural(PAD, 2, 1, m.DEFAULT_POLY[32], 5, 0, chain_cells={1: 6})
+    with pytest.raises(ValueError):
+        m.run_behavioural(PAD, 2, 1, m.DEFAULT_POLY[32], 5, 0, chain_cells={1: 0})
+    with pytest.raises(ValueError):
+        m.run_behavioural(PAD, 2, 1, m.DEFAULT_POLY[32], 5, 0, chain_cells={4: 3})
+
+
+def test_cli_chain_cells():
+    out = subprocess.run(
+        [sys.executable, str(Path(m.__file__)), "--config", "pad", "--patterns", "4", "--seed", "0x77",
+         "--chain-len", "9", "--klog", "1", "--chain-cells", "3:4"],
+        capture_output=True, text=True, check=True).stdout.split("\n")
+    sigs = m.run_behavioural(PAD, 4, 0x77, m.DEFAULT_POLY[32], 9, 1, chain_cells={3: 4})
+    assert out[0] == f"final 0x{sigs.final:08x}"
+
+
+def test_flush_per_chain_lengths():
+    # pad, L = 40: entry = cells gives NONE, one cell short SHORT, one long LONG; no entry on a
+    # 35-cell chain judges it against L: SHORT
+    chains = [{"len": 30}, {"len": 29}, {"len": 31}, {"len": 35}]
+    entries = {0: 30, 1: 30, 2: 30}
+    assert m.flush_codes(PAD, 40, chains, chain_lens=entries) == [
+        (m.ERR_NONE, 30), (m.ERR_SHORT, 29), (m.ERR_LONG, 31), (m.ERR_SHORT, 35)]
+    samples = m.simulate_flush(PAD, chains)
+    assert [c for c, _ in m.classify_flush(PAD, 40, samples, {**entries, 3: 0})] == [
+        m.ERR_NONE, m.ERR_SHORT, m.ERR_LONG, m.ERR_SHORT]
+    assert [c for c, _ in m.classify_flush(PAD, 40, samples, {**entries, 3: 35})] == [
+        m.ERR_NONE, m.ERR_SHORT, m.ERR_LONG, m.ERR_NONE]
+    # without entries every chain is judged against L
+    assert [c for c, _ in m.classify_flush(PAD, 40, samples)] == [m.ERR_SHORT] * 4
+    # an entry equal to L is the same as none
+    assert m.flush_codes(PAD, 40, good_chains(PAD, 40), {2: 40}) == [(m.ERR_NONE, 40)] * 4
+
+
+def test_flush_per_chain_lengths_mcu():
+    chains = good_chains(MCU, 1024)
+    chains[4] = {"len": 12}
+    chains[20] = {"len": 1023}
+    codes = m.flush_codes(MCU, 1024, chains, {4: 12})
+    assert codes[4] == (m.ERR_NONE, 12) and codes[20] == (m.ERR_SHORT, 1023)
+    assert all(codes[c] == (m.ERR_NONE, 1024) for c in range(32) if c not in (4, 20))
+
+
+def test_check_chainlen_entries():
+    p = m.DEFAULT_POLY[32]
+    assert m.check_config(PAD, 8, 1, p, 40, 0, chain_lens={2: 41}) == m.ERR_BAD_CHAIN_LEN
+    assert m.check_chain(PAD, 40, {2: 41}) == 2
+    assert m.check_config(PAD, 8, 1, p, 40, 0, chain_lens={2: 40}) == m.ERR_NONE
+    assert m.check_chain(PAD, 40, {2: 40}) == 0
+    assert m.check_config(PAD, 8, 1, p, 40, 0, chain_lens={2: 0}) == m.ERR_NONE
+    assert m.check_chain(PAD, 40, {2: 0}) == 0
+    assert m.check_chain(PAD, 40, {}) == 0 and m.check_chain(PAD, 40, None) == 0
+    # the lowest chain over L
+    assert m.check_chain(PAD, 40, {3: 50, 1: 41, 0: 40}) == 1
+    assert m.check_chain(PAD, 40, {3: 41, 2: 39}) == 3
+    # in its place in the order: after ZERO_PATTERNS, before ZERO_SEED .. ACCESS
+    assert m.check_config(PAD, 0, 1, p, 40, 0, chain_lens={1: 41}) == m.ERR_ZERO_PATTERNS
+    assert m.check_config(PAD, 9, 0, 2, 40, 0, access=1, chain_lens={1: 41}) == m.ERR_BAD_CHAIN_LEN
+    assert m.check_config(PAD, 9, 0, 2, 40, 0, access=1, chain_lens={1: 40}) == m.ERR_ZERO_SEED
+    # L = MAX: an entry of MAX passes, MAX + 1 (still in the 7-bit field) does not
+    assert m.check_config(PAD, 8, 1, p, 64, 0, chain_lens={0: 64}) == m.ERR_NONE
+    assert m.check_config(PAD, 8, 1, p, 64, 0, chain_lens={0: 65}) == m.ERR_BAD_CHAIN_LEN
+    assert m.check_config(MCU, 8, 1, p, 1024, 0, chain_lens={31: 1025}) == m.ERR_BAD_CHAIN_LEN
+    assert m.check_chain(MCU, 1024, {31: 1025}) == 31
+    # L itself out of range: that BAD_CHAIN_LEN concerns no chain
+    assert m.check_chain(PAD, 0, {2: 5}) == 0 and m.check_chain(PAD, 65, {1: 70}) == 0
+    # the entry is taken as the CLW-bit field holds it
+    assert m.check_config(PAD, 8, 1, p, 40, 0, chain_lens={1: 128 + 41}) == m.ERR_BAD_CHAIN_LEN
+    assert m.check_config(PAD, 8, 1, p, 40, 0, chain_lens={1: 128 + 5}) == m.ERR_NONE
+    with pytest.raises(ValueError):
+        m.check_config(PAD, 8, 1, p, 40, 0, chain_lens={4: 10})
+
+
+# N = 22, k = 2: checkpoints 0..4 reached; checkpoint 5 (after pattern 23) never is.
+VERDICT_OBS = ([10, 11, 12, 13, 14], 99)
+FAIL_CKPT1 = dict(verdict=m.VERDICT_FAIL, fail_final=0, fail_ckpt=1, win_first=0, win_last=7)
+FAIL_FINAL = dict(verdict=m.VERDICT_FAIL, fail_final=1, fail_ckpt=0, win_first=0, win_last=21)
+FAIL_FINAL_AFTER1 = dict(verdict=m.VERDICT_FAIL, fail_final=1, fail_ckpt=0, win_first=8, win_last=21)
+PASS = dict(verdict=m.VERDICT_PASS, fail_final=0, fail_ckpt=0, win_first=0, win_last=0)
+NONE = dict(verdict=m.VERDICT_NONE, fail_final=0, fail_ckpt=0, win_first=0, win_last=0)
+
+
+@pytest.mark.parametrize("final, ckpts, want", [
+    # final not loaded
+    (None, {}, NONE),
+    (None, {1: 11}, NONE),          # reached, matching: checkpoints alone never PASS
+    (None, {1: 0}, FAIL_CKPT1),     # reached, mismatching
+    (None, {5: 15}, NONE),          # not reached: not compared
+    (None, {5: 0}, NONE),
+    # final loaded and matching
+    (99, {}, PASS),
+    (99, {1: 11}, PASS),
+    (99, {1: 0}, FAIL_CKPT1),
+    (99, {5: 15}, PASS),
+    (99, {5: 0}, PASS),
+    # final loaded and mismatching
+    (98, {}, FAIL_FINAL),
+    (98, {1: 11}, FAIL_FINAL_AFTER1),
+    (98, {1: 0}, FAIL_CKPT1),
+    (98, {5: 0}, FAIL_FINAL),
+])
+def test_verdict_table(final, ckpts, want):
+    assert m.expected_status(PAD, 22, 2, sigs_of(*VERDICT_OBS), ckpts, final) == want
+
+
+def test_verdict_checkpoint_only():
+    # N = 4096, k = 8: checkpoint 0 loaded and matching, no final: NONE
+    obs = sigs_of([0x100 + j for j in range(16)], 0x10F)
+    assert m.expected_status(MCU, 4096, 8, obs, {0: 0x100}, None) == NONE
+    assert m.expected_status(MCU, 4096, 8, obs, {0: 0x100}, 0x10F) == PASS
+    # N = 100, k = 8: checkpoint 0 is never reached: NONE
+    obs = sigs_of([], 0x55)
+    assert m.expected_status(MCU, 100, 8, obs, {0: 0x1234}, None) == NONE
+    assert m.expected_status(MCU, 100, 8, obs, {0: 0x1234}, 0x55) == PASS
