@@ -14,7 +14,7 @@ module tb_alb_top;
   localparam integer PRPG_W = 64;
   localparam integer MISR_W = 64;
   localparam integer NUM_DOMAINS = 4;
-  localparam integer MASK_ENTRIES = 16;
+  localparam integer MASK_ENTRIES = 32;
   localparam integer CKPT_DEPTH = 16;
   localparam integer PATTERN_W = 16;
   localparam integer FX_WIDTH = 16;  // fixture: 16x16 multiplier on 32 x 12 cells
@@ -217,6 +217,7 @@ module tb_alb_top;
   integer cfg_settle;
   integer case_cells;
   integer chain_cells_given[NUM_CHAINS];  // per-chain cell count, -1 for the default
+  integer chain_len_entry[NUM_CHAINS];  // CHAINLEN entry to write after CONFIG, -1 for none
   integer num_masks;
   integer mask_chain[MAX_MASKS];
   integer mask_first[MAX_MASKS];
@@ -256,9 +257,11 @@ module tb_alb_top;
   integer tck_stop_ns;
   integer walk_len;
   integer walk_seed;
-  integer cut_bits;  // bits shifted before TRST* (trst_shift) or the short MASK length
-  integer tms_reset;  // mask_short: TMS reset between the short scan and RUN
+  integer cut_bits;  // bits before TRST* (trst_shift); bits of a short MASK or CHAINLEN scan
+  integer tms_reset;  // mask_short, chainlen_short: TMS reset between the short scan and RUN
   integer min_progress_values;  // distinct intermediate progress readings required
+  integer busy_chain;  // chainlen_busy: the entry written during the run
+  integer busy_len;
   reg [63:0] expect2_final_sig;  // run_again: final expectation of the second run
   integer exp2_verdict;
   integer exp2_fail_final;
@@ -305,6 +308,7 @@ module tb_alb_top;
         exp_chain_len[i] = 0;
         exp_chain_code[i] = 0;
         chain_cells_given[i] = -1;
+        chain_len_entry[i] = -1;
       end
       exp_state = -1;
       exp_verdict = -1;
@@ -334,6 +338,8 @@ module tb_alb_top;
       cut_bits = 0;
       tms_reset = 0;
       min_progress_values = 0;
+      busy_chain = 0;
+      busy_len = 0;
       expect2_final_sig = 64'd0;
       exp2_verdict = -1;
       exp2_fail_final = 0;
@@ -374,6 +380,11 @@ module tb_alb_top;
           n = $sscanf(line, "%s %d %d", key, a, b);
           if (n != 3 || a < 0 || a >= NUM_CHAINS) $fatal(1, "bad chain_cells line: %0s", line);
           chain_cells_given[a] = b;
+        end else if (key == "chain_len_entry") begin
+          n = $sscanf(line, "%s %d %d", key, a, b);
+          if (n != 3 || a < 0 || a >= NUM_CHAINS || b < 0 || b >= (1 << CHAIN_LEN_W))
+            $fatal(1, "bad chain_len_entry line: %0s", line);
+          chain_len_entry[a] = b;
         end else if (key == "exp_chain") begin
           n = $sscanf(line, "%s %d %d %d", key, a, b, c);
           if (n != 4 || a < 0 || a >= NUM_CHAINS) $fatal(1, "bad chain line: %0s", line);
@@ -428,6 +439,8 @@ module tb_alb_top;
           else if (key == "cut_bits") cut_bits = a;
           else if (key == "tms_reset") tms_reset = a;
           else if (key == "min_progress_values") min_progress_values = a;
+          else if (key == "busy_chain") busy_chain = a;
+          else if (key == "busy_len") busy_len = a;
           else if (key == "exp2_verdict") exp2_verdict = a;
           else if (key == "exp2_fail_final") exp2_fail_final = a;
           else if (key == "exp2_fail_ckpt") exp2_fail_ckpt = a;
@@ -482,6 +495,7 @@ module tb_alb_top;
       IR_EXPECT: dr_length = EXP_LEN;
       IR_CONTROL: dr_length = CTL_LEN;
       IR_DIAG: dr_length = DIAG_LEN;
+      IR_CHAINLEN: dr_length = CLEN_LEN;
       default: dr_length = 0;  // not writable
     endcase
   endfunction
@@ -1008,6 +1022,14 @@ module tb_alb_top;
     end
   endtask
 
+  task automatic load_chainlen_dr(input integer chain, input integer length);
+    begin
+      dr_in = 0;
+      dr_in[CLEN_CHAIN_LSB+:CHAIN_IDX_W] = chain[CHAIN_IDX_W-1:0];
+      dr_in[CLEN_LEN_LSB+:CHAIN_LEN_W] = length[CHAIN_LEN_W-1:0];
+    end
+  endtask
+
   task automatic write_expect_final(input [63:0] signature);
     begin
       dr_in = 0;
@@ -1034,6 +1056,12 @@ module tb_alb_top;
                 F_STATE, STATE_W
             )
         );
+      for (i = 0; i < NUM_CHAINS; i = i + 1) begin
+        if (chain_len_entry[i] >= 0) begin
+          load_chainlen_dr(i, chain_len_entry[i]);
+          write_dr("CHAINLEN", IR_CHAINLEN, CLEN_LEN);
+        end
+      end
       for (i = 0; i < num_masks; i = i + 1) begin
         dr_in = 0;
         dr_in[MASK_OP_LSB+:MASK_OP_W] = MASK_OP_ADD;
@@ -1524,24 +1552,55 @@ module tb_alb_top;
     end
   endtask
 
-  // mask_short: a MASK scan shorter than the register is dropped; RUN then ends in ERROR ACCESS
-  // (LOST_WRITE carried by the RUN bundle, or TAP_RESET after a TMS reset).
-  task automatic scenario_mask_short;
+  // mask_short, chainlen_short: a MASK or CHAINLEN scan shorter than the register is dropped;
+  // RUN then ends in ERROR ACCESS (LOST_WRITE carried by the RUN bundle, or TAP_RESET after a
+  // TMS reset).
+  task automatic scenario_short_write(input [IR_W-1:0] ir, input integer len);
     integer start_cycle;
     begin
       setup_run(RES_OK);
-      select_ir(IR_MASK);
-      dr_in = 0;
-      dr_in[MASK_OP_LSB+:MASK_OP_W] = MASK_OP_ADD;
-      drv_dr_scan_cut(MASK_LEN, cut_bits);
+      select_ir(ir);
+      if (ir == IR_CHAINLEN) begin
+        load_chainlen_dr(0, 1);  // chain 0, one cell
+      end else begin
+        dr_in = 0;
+        dr_in[MASK_OP_LSB+:MASK_OP_W] = MASK_OP_ADD;
+      end
+      drv_dr_scan_cut(len, cut_bits);
       read_status;
-      check_value("short MASK result", status_field(F_RESULT, RESULT_W), RES_DROPPED_SHORT);
+      check_value("short scan result", status_field(F_RESULT, RESULT_W), RES_DROPPED_SHORT);
       if (tms_reset != 0) begin
         jtag_reset_tms();
         current_ir = IR_IDCODE;
       end
       start_cycle = clk_cycles;
       start_run((tms_reset != 0) ? RES_OK : RES_DROPPED_SHORT);
+      finish_run(start_cycle);
+    end
+  endtask
+
+  // chainlen_busy: a CHAINLEN write lands in the run's SHIFT state; it is not applied (an entry
+  // that would make the post-run flush fail) and sets WRITE_BUSY; the verdict stays the model's.
+  task automatic scenario_chainlen_busy;
+    integer start_cycle;
+    begin
+      setup_run(RES_OK);
+      start_cycle = clk_cycles;
+      start_run(RES_OK);
+      while (probe_state != ST_SHIFT) begin
+        wait_cycles(1);
+        if (clk_cycles - start_cycle > 2 * run_cycles + 1000)
+          $fatal(1, "%0s: the run never reached SHIFT", case_name);
+      end
+      select_ir(IR_CHAINLEN);
+      load_chainlen_dr(busy_chain, busy_len);
+      drv_dr_scan(CLEN_LEN);
+      check_value("CHAINLEN capture", {62'd0, dr_out[F_RESULT+:RESULT_W]}, {62'd0, RES_OK});
+      wait_cycles(CONTROL_LATENCY_MAX);  // the strobe has reached the clk side
+      if (probe_state < ST_CHECK || probe_state > ST_COMPARE)
+        $fatal(1, "%0s: the run ended before the CHAINLEN write landed", case_name);
+      read_status;
+      check_value("CHAINLEN result", status_field(F_RESULT, RESULT_W), RES_OK);
       finish_run(start_cycle);
     end
   endtask
@@ -1703,7 +1762,11 @@ module tb_alb_top;
     end else if (scenario == "tck_stop") begin
       scenario_tck_stop;
     end else if (scenario == "mask_short") begin
-      scenario_mask_short;
+      scenario_short_write(IR_MASK, MASK_LEN);
+    end else if (scenario == "chainlen_short") begin
+      scenario_short_write(IR_CHAINLEN, CLEN_LEN);
+    end else if (scenario == "chainlen_busy") begin
+      scenario_chainlen_busy;
     end else if (scenario == "noisy_tms") begin
       scenario_noisy_tms;
     end else begin

@@ -21,11 +21,26 @@ ICARUS_TOPS = {"mcu": "rtl/alb_lbist_mcu.v", "pad": "rtl/alb_lbist_pad.v"}
 # ---------------------------------------------------------------- chain defects
 
 
-def flush_models(case, cfg, phase):
-    """Chain models for model.simulate_flush in the pre or post flush."""
+def x_sources(case):
+    """X sources of a case: "x" is one {chain, first, last, seeds} or a list of {chain, first,
+    last} with the seeds in "x_seeds"."""
+    xsrc = case.get("x")
+    if not xsrc:
+        return [], [1]
+    if isinstance(xsrc, dict):
+        return [xsrc], xsrc.get("seeds", [1])
+    return xsrc, case.get("x_seeds", [1])
+
+
+def chain_cells(case, cfg):
     cells = as_int(case.get("cells", case["chain_len"]))
     lengths = {int(c): as_int(n) for c, n in case.get("chain_cells", {}).items()}
-    models = [{"len": lengths.get(c, cells)} for c in range(cfg.num_chains)]
+    return [lengths.get(c, cells) for c in range(cfg.num_chains)]
+
+
+def flush_models(case, cfg, phase):
+    """Chain models for model.simulate_flush in the pre or post flush."""
+    models = [{"len": n} for n in chain_cells(case, cfg)]
     defect = case.get("defect")
     if defect:
         chain = models[defect["chain"]]
@@ -65,8 +80,7 @@ def defect_plusargs(case):
     if flip:
         args += [f"+chain{flip['chain']}_flip_pattern={flip['pattern']}",
                  f"+chain{flip['chain']}_flip_cell={flip['cell']}"]
-    xsrc = case.get("x")
-    if xsrc:
+    for xsrc in x_sources(case)[0]:
         args += [f"+chain{xsrc['chain']}_x_first={xsrc['first']}",
                  f"+chain{xsrc['chain']}_x_last={xsrc['last']}"]
     return args
@@ -160,7 +174,9 @@ def case_lines(name, case, x_seed=1, four_state=False):
                     for line in base if line.startswith("expect_ckpt ")}
     loaded_final = next((int(line.split()[1], 16) for line in base
                          if line.startswith("expect_final ")), None)
-    assert model.check_config(cfg, patterns, seed, poly, chain_len, klog) == model.ERR_NONE
+    chain_lens = {int(c): as_int(n) for c, n in case.get("chain_lens", {}).items()} or None
+    assert model.check_config(cfg, patterns, seed, poly, chain_len, klog,
+                              chain_lens=chain_lens) == model.ERR_NONE
     digits = cfg.misr_w // 4
     flush_shifts = model.flush_shifts(cfg)
     outcome = dict(state=model.ST_DONE, verdict=model.VERDICT_NONE, err_code=0, err_chain=0,
@@ -169,17 +185,20 @@ def case_lines(name, case, x_seed=1, four_state=False):
                    active=1)
     sig_lines = []
 
-    pre = model.flush_codes(cfg, chain_len, flush_models(case, cfg, "pre"))
+    pre = model.flush_codes(cfg, chain_len, flush_models(case, cfg, "pre"),
+                          chain_lens=chain_lens)
     bad = [(c, code) for c, (code, _) in enumerate(pre) if code]
     if bad:
         outcome.update(verdict=model.VERDICT_ERROR, err_code=bad[0][1], err_chain=bad[0][0],
                        err_phase=model.ERR_PHASE_PRE)
         flush = pre
     else:
+        # this runner's defect models take chains of L cells (the model's run has unequal ones)
+        assert set(chain_cells(case, cfg)) == {chain_len}, "chain cases need chains of L cells"
         loads = model.prpg_loads(cfg, seed, poly, chain_len, patterns + 1)
         unloads = model.chain_capture(cfg, loads[:patterns])
         unknown = np.zeros((patterns, cfg.num_chains), dtype=bool)
-        x_chains = None
+        x_chains = {}
         defect = case.get("defect")
         if defect and "break_pattern" in defect:
             unloads = broken_unloads(cfg, loads, unloads, defect["chain"], defect["stuck"],
@@ -187,13 +206,12 @@ def case_lines(name, case, x_seed=1, four_state=False):
         flip = case.get("flip")
         if flip:
             unloads[flip["pattern"], flip["chain"], flip["cell"]] ^= 1
-        xsrc = case.get("x")
-        if xsrc:
+        masked = model.mask_matrix(patterns, cfg.num_chains, masks)
+        for xsrc in x_sources(case)[0]:
             c, first, last = xsrc["chain"], xsrc["first"], xsrc["last"]
             unloads = x_stream_unloads(unloads, c, first, last, x_seed)
-            masked = model.mask_matrix(patterns, cfg.num_chains, masks)
             if masked[first:last + 1, c].all():
-                x_chains = {c: (first, last)}  # the model checks the masks cover the window
+                x_chains[c] = (first, last)  # the model checks the masks cover the window
             elif four_state:
                 unknown[first:last + 1, c] = True
 
@@ -207,7 +225,7 @@ def case_lines(name, case, x_seed=1, four_state=False):
             sig_lines.append(f"exp_final_sig {read_back(*final4, digits)}")
             sig_lines += [f"exp_ckpt {j} {read_back(*vx, digits)}" for j, vx in enumerate(ckpts4)]
         else:
-            sigs = model.compact(cfg, unloads, klog, masks, x_chains)
+            sigs = model.compact(cfg, unloads, klog, masks, x_chains or None)
             sig_lines.append(f"exp_final_sig {sigs.final:0{digits}x}")
             sig_lines += [f"exp_ckpt {j} {sig:0{digits}x}"
                           for j, sig in enumerate(sigs.checkpoints)]
@@ -215,7 +233,8 @@ def case_lines(name, case, x_seed=1, four_state=False):
         outcome.update(progress=patterns, final_valid=1,
                        shift_pulses=2 * flush_shifts + (patterns + 1) * chain_len,
                        capture_pulses=2 * patterns)
-        flush = model.flush_codes(cfg, chain_len, flush_models(case, cfg, "post"))
+        flush = model.flush_codes(cfg, chain_len, flush_models(case, cfg, "post"),
+                                  chain_lens=chain_lens)
         bad = [(c, code) for c, (code, _) in enumerate(flush) if code]
         if bad:  # ERROR overrides the compare's verdict; the compare fields stay as found
             outcome.update(verdict=model.VERDICT_ERROR, err_code=bad[0][1], err_chain=bad[0][0],
@@ -274,10 +293,10 @@ def icarus_builds():
 
 
 def unmasked_twin(case):
-    """The same X case without the masks on the X chain: it must FAIL, which shows the X source
-    is live in the windows that the masked case covers."""
-    chain = case["x"]["chain"]
-    masks = [m for m in case.get("masks", []) if as_int(m[0]) != chain]
+    """The same X case without the masks on the X chains: it must FAIL, which shows the X sources
+    are live in the windows that the masked case covers."""
+    chains = {xsrc["chain"] for xsrc in x_sources(case)[0]}
+    masks = [m for m in case.get("masks", []) if as_int(m[0]) not in chains]
     return dict(case, masks=masks, want={"verdict": "FAIL"})
 
 
@@ -286,8 +305,8 @@ def run_ids():
     runs = []
     for path in CASES:
         case = json.loads(path.read_text())
-        seeds = case.get("x", {}).get("seeds", [1])
-        twin = "x" in case and case["want"]["verdict"] == "PASS"
+        sources, seeds = x_sources(case)
+        twin = bool(sources) and case["want"]["verdict"] == "PASS"
         for x_seed in seeds:
             tag = path.stem if len(seeds) == 1 else f"{path.stem}-seed{x_seed}"
             runs.append(pytest.param(path, x_seed, False, id=tag))
@@ -326,8 +345,8 @@ def test_x_seeds_differ():
     """The masked X cases are not vacuous: their seeds give different unmasked signatures."""
     for path in CASES:
         case = json.loads(path.read_text())
-        seeds = case.get("x", {}).get("seeds", [])
-        if len(seeds) < 2:
+        sources, seeds = x_sources(case)
+        if not sources or len(seeds) < 2:
             continue
         unmasked = dict(case, masks=[])
         finals = set()

@@ -1,4 +1,4 @@
-"""Top-level tests: each JSON case in dv/tests/cases/top, and six random configurations drawn from a
+"""Top-level tests: each JSON case in dv/tests/cases/top, and random configurations drawn from a
 fixed seed, run tb_alb_top on Verilator with the expected STATUS, signatures and pulse counts
 computed by the model (or, for fixture cases, by the kyupy model of the fixture)."""
 
@@ -22,12 +22,16 @@ BUILD = Path(os.environ.get("ALB_BUILD", REPO / "build"))
 SIM_SEED = 7  # fixed +verilator+seed: random initial state, same on every run
 SIM_TIMEOUT_S = 300
 RANDOM_SEED = 20240611
-RANDOM_CASES = 6
+RANDOM_CASES = 13
+# The first six random cases were drawn when mcu had 16 mask entries and all chains were equal:
+# they keep that mask-count bound so their draws stay; the later ones add unequal chains.
+FIRST_RANDOM_CASES = 6
+FIRST_MASK_DRAW = {"mcu": 16, "pad": 4}
 
 # Case keys passed to the bench unchanged: the scenario and its timing parameters.
 SCENARIO_KEYS = ("scenario", "stop_occurrence", "reset_delay", "reset_cycles", "tck_half_ns",
                  "tck_stop_ns", "walk_len", "walk_seed", "cut_bits", "tms_reset",
-                 "min_progress_values")
+                 "min_progress_values", "busy_chain", "busy_len")
 STATE_CODES = {name[3:]: value for name, value in vars(model).items() if name.startswith("ST_")}
 
 targets = []  # (case, name, measured, bound) from every bench run
@@ -77,6 +81,7 @@ def expected_lines(name, case):
     settle = as_int(case.get("settle", 3))
     cells = as_int(case.get("cells", chain_len))
     chain_cells = {int(c): as_int(n) for c, n in case.get("chain_cells", {}).items()}
+    chain_lens = {int(c): as_int(n) for c, n in case.get("chain_lens", {}).items()}
     masks = [tuple(as_int(v) for v in m) for m in case.get("masks", [])]
     expect = case.get("expect", {})
     corrupt = case.get("corrupt", {})
@@ -86,6 +91,7 @@ def expected_lines(name, case):
              f"chain_len {chain_len}", f"div {div}", f"klog {klog}", f"settle {settle}",
              f"cells {cells}"]
     lines += [f"chain_cells {c} {n}" for c, n in sorted(chain_cells.items())]
+    lines += [f"chain_len_entry {c} {n}" for c, n in sorted(chain_lens.items())]
     lines += [f"mask {c} {first} {last}" for c, first, last in masks]
     lines += [f"{key} {as_int(case[key]) if key != 'scenario' else case[key]}"
               for key in SCENARIO_KEYS if key in case]
@@ -94,11 +100,13 @@ def expected_lines(name, case):
 
     # access flags set when RUN is written, and as STATUS shows them at the end
     access = (1 << model.ACC_MASK_FULL) if len(masks) > cfg.mask_entries else 0
-    if scenario == "mask_short":
+    if scenario in ("mask_short", "chainlen_short"):
         access |= 1 << (model.ACC_TAP_RESET if case.get("tms_reset") else model.ACC_LOST_WRITE)
     final_access = access
     if scenario == "noisy_tms":
         final_access |= 1 << model.ACC_TAP_RESET  # the TMS reset after the walk, during the run
+    if scenario == "chainlen_busy":
+        final_access |= 1 << model.ACC_WRITE_BUSY  # the CHAINLEN write during the run
 
     stored_masks = masks[:cfg.mask_entries]
     flush_shifts = model.flush_shifts(cfg)
@@ -106,14 +114,18 @@ def expected_lines(name, case):
                    fail_ckpt=0, win_first=0, win_last=0, access=final_access, progress=0,
                    final_valid=0, shift_pulses=0, capture_pulses=0, active=0)
 
-    err = model.check_config(cfg, patterns, seed, poly, chain_len, klog, access)
+    err = model.check_config(cfg, patterns, seed, poly, chain_len, klog, access,
+                             chain_lens=chain_lens or None)
+    if err == model.ERR_BAD_CHAIN_LEN:
+        outcome["err_chain"] = model.check_chain(cfg, chain_len, chain_lens)
     flush = []
+    cells_of = {c: chain_cells.get(c, cells) for c in range(cfg.num_chains)}
     if not err:
-        models = [{"len": chain_cells.get(c, cells)} for c in range(cfg.num_chains)]
+        models = [{"len": cells_of[c]} for c in range(cfg.num_chains)]
         if "stuck" in case:
             chain, value, cell = case["stuck"]
             models[chain].update(stuck=value, stuck_cell=cell)
-        flush = model.flush_codes(cfg, chain_len, models)
+        flush = model.flush_codes(cfg, chain_len, models, chain_lens=chain_lens or None)
         bad = [(c, code) for c, (code, _) in enumerate(flush) if code]
         if bad:
             err = bad[0][1]
@@ -131,7 +143,9 @@ def expected_lines(name, case):
         if case.get("fixture"):
             sigs = fixture_signatures(case["config"], patterns, seed, poly, klog, stored_masks)
         else:
-            sigs = model.run_behavioural(cfg, patterns, seed, poly, chain_len, klog, stored_masks)
+            unequal = {c: n for c, n in cells_of.items() if n != chain_len}
+            sigs = model.run_behavioural(cfg, patterns, seed, poly, chain_len, klog, stored_masks,
+                                         chain_cells=unequal or None)
         wanted = expect.get("ckpts", [])
         if wanted == "all":
             wanted = range(len(sigs.checkpoints))
@@ -179,10 +193,12 @@ def random_case(index, rng):
     # k from the Tcl layer's rule, sometimes one short of it (then BAD_CKPT) or longer
     klog = max(0, model.default_klog(cfg, patterns) + rng.choice([-1, 0, 0, 1, 2]))
     masks = []
-    for _ in range(rng.randint(0, cfg.mask_entries)):
+    mask_draw = FIRST_MASK_DRAW[config] if index < FIRST_RANDOM_CASES else cfg.mask_entries
+    for _ in range(rng.randint(0, mask_draw)):
         first = rng.randint(0, patterns)
         masks.append([rng.randrange(cfg.num_chains), first, rng.randint(first, patterns + 4)])
-    ckpts = sorted(rng.sample(range(patterns >> klog), min(patterns >> klog, rng.randint(0, 4))))
+    stored = min(patterns >> klog, cfg.ckpt_depth)  # EXPECT indexes CKPT_DEPTH entries
+    ckpts = sorted(rng.sample(range(stored), min(stored, rng.randint(0, 4))))
     case = {"config": config, "patterns": patterns, "seed": hex(rng.getrandbits(cfg.prpg_w) | 1),
             "chain_len": chain_len, "div": rng.randint(0, 3), "klog": klog,
             "settle": rng.randint(0, 3), "masks": masks,
@@ -191,6 +207,14 @@ def random_case(index, rng):
         case["poly"] = hex(rng.getrandbits(cfg.prpg_w) | 1)  # c0 = 1: a legal user polynomial
     if ckpts and rng.random() < 0.4:
         case["corrupt"] = {"ckpt": rng.choice(ckpts)}
+    if index >= FIRST_RANDOM_CASES:
+        # chains shorter than L, each with its matching CHAINLEN entry (0 or L for a full chain)
+        cells, lens = {}, {}
+        for c in sorted(rng.sample(range(cfg.num_chains), rng.randint(1, cfg.num_chains))):
+            n = rng.randint(1, chain_len)
+            cells[str(c)] = n
+            lens[str(c)] = n if n < chain_len else rng.choice([0, chain_len])
+        case.update(chain_cells=cells, chain_lens=lens)
     return case
 
 
