@@ -1,5 +1,7 @@
-// Proof harness of the alb_xing config path: every write strobe delivers, whole, the bundle of
-// the last request loaded into the holding register, once. tck and clk step on one global clock.
+// Proof harness of alb_xing. Config path: every write strobe delivers, whole, the bundle of the
+// last request loaded into the holding register, once. Status path (ALB_XING_STATUS): every
+// TCK-side copy takes a snapshot held for at least one clk period that is the word last published.
+// Data words are tracked at one free, fixed bit position (bit_pos), so the proof covers every bit.
 
 module alb_xing_props #(
     parameter integer NUM_CHAINS = 4,
@@ -15,11 +17,12 @@ module alb_xing_props #(
     tck_go,
     trst_n,
     rst_n_in,
-    tlr_in,
+    tlr_next_in,
     accept_in,
     target_in,
     payload_in,
-    lost_write_in
+    lost_write_in,
+    status_in
 );
 
   `include "alb_defs.vh"
@@ -28,11 +31,12 @@ module alb_xing_props #(
   input wire tck_go;  // TCK edge wanted on this step
   input wire trst_n;
   input wire rst_n_in;
-  input wire tlr_in;
+  input wire tlr_next_in;  // state_next == TLR: whatever TMS gives
   input wire accept_in;
   input wire [TGT_W-1:0] target_in;
   input wire [PAYLOAD_W-1:0] payload_in;
   input wire lost_write_in;
+  input wire [STATUS_WORD_W-1:0] status_in;
 
   // ---------------------------------------------------------------- clocks
   // clk toggles on every step. A TCK level lasts at least one clk period (two steps), which is
@@ -60,7 +64,7 @@ module alb_xing_props #(
   wire tck = tck_reg;
 
   // Power-up: TRST* (or the chip's power-on reset) and clk reset are asserted at the first step.
-  reg power_up = 1'b1;
+  reg  power_up = 1'b1;
   always @(posedge gclk) power_up <= 1'b0;
   always @* begin
     if (power_up) begin
@@ -68,37 +72,41 @@ module alb_xing_props #(
     end
   end
 
+  // The TAP sends only its six targets.
+  always @* assume (target_in <= TGT_CHAINLEN);
+
   // ---------------------------------------------------------------- TAP side, as alb_tap drives it
-  // Rising-edge flops. TRST* sets the TLR flag at once. accept is not reset by TRST* and is
-  // raised only when busy is low and Update-DR can be entered: at least four rising edges after
-  // the last Update-DR or Test-Logic-Reset (the harness allows three). A TRST* just before the
-  // rising edge into Update-DR may still let accept rise, as in silicon (the harness allows it at
-  // the first edge after any TRST*).
+  // Rising-edge flops. TRST* sets the TLR flag at once and holds the state machine in
+  // Test-Logic-Reset until two rising edges after its release; there, tlr_next is whatever TMS
+  // gives (free). Otherwise the flag loads tlr_next. accept is not reset by TRST* and is raised
+  // only when busy is low and Update-DR is entered (tlr_next low): at least four rising edges
+  // after the last Update-DR or Test-Logic-Reset (the harness allows three). A TRST* just before
+  // the rising edge into Update-DR may still let accept rise, as in silicon (the harness allows
+  // it at the first edge after any TRST*). The payload is the free input itself: the crossing
+  // samples it only at the loading falling edge, where a rising-edge flop would hold any value.
   wire busy;
   reg tlr_reg;
   reg upd_accept_reg;
   reg [TGT_W-1:0] upd_target_reg;
-  reg [PAYLOAD_W-1:0] upd_payload_reg;
   reg upd_lost_write_reg;
   reg [1:0] update_gap;  // rising edges since the last accept or TLR, saturating at 3
 
-  wire accept_next = accept_in && !busy && !tlr_in && (update_gap == 2'd3);
+  wire accept_next = accept_in && !busy && !tlr_next_in && (update_gap == 2'd3);
 
-  // The TAP leaves Test-Logic-Reset no sooner than two rising edges after TRST* is released.
-  reg [1:0] trst_release;
+  reg [1:0] trst_release;  // rising edges left with the state machine held in reset
 
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       tlr_reg <= 1'b1;
       trst_release <= 2'd2;
     end else begin
-      tlr_reg <= tlr_in || (trst_release != 2'd0);
+      tlr_reg <= tlr_next_in || (trst_release != 2'd0);
       trst_release <= (trst_release != 2'd0) ? trst_release - 2'd1 : 2'd0;
     end
   end
 
   always @(posedge tck) begin
-    if (tlr_reg || tlr_in || accept_next) begin
+    if (tlr_reg || tlr_next_in || accept_next) begin
       update_gap <= 2'd0;
     end else if (update_gap != 2'd3) begin
       update_gap <= update_gap + 2'd1;
@@ -108,7 +116,6 @@ module alb_xing_props #(
   always @(posedge tck) begin
     upd_accept_reg <= accept_next;
     upd_target_reg <= target_in;
-    upd_payload_reg <= payload_in;
     upd_lost_write_reg <= lost_write_in;
   end
 
@@ -121,8 +128,10 @@ module alb_xing_props #(
   wire wr_expect;
   wire wr_control;
   wire wr_diag;
+  wire wr_chain_len;
   wire [PAYLOAD_W-1:0] wr_payload;
   wire wr_lost_write;
+  wire [STATUS_WORD_W-1:0] tck_status_word;
 
   alb_xing #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -136,12 +145,13 @@ module alb_xing_props #(
   ) dut (
       .tck(tck),
       .tlr(tlr_reg),
+      .tlr_next(tlr_next_in),
       .upd_accept(upd_accept_reg),
       .upd_target(upd_target_reg),
-      .upd_payload(upd_payload_reg),
+      .upd_payload(payload_in),
       .upd_lost_write(upd_lost_write_reg),
       .busy(busy),
-      .tck_status_word(),
+      .tck_status_word(tck_status_word),
       .tck_progress(),
       .clk(clk),
       .rst_n(rst_n_reg),
@@ -150,24 +160,31 @@ module alb_xing_props #(
       .wr_expect(wr_expect),
       .wr_control(wr_control),
       .wr_diag(wr_diag),
+      .wr_chain_len(wr_chain_len),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(),
-      .status_word({STATUS_WORD_W{1'b0}}),
+      .status_word(status_in),  // any value; sampled on clk edges only
       .patterns_done({PATTERN_W{1'b0}})
   );
 
-  // ---------------------------------------------------------------- requests and deliveries
+`ifndef ALB_XING_STATUS
+  // ---------------------------------------------------------------- config path
   // A request is loaded on the falling edge when accept is high and the TLR flag was low at the
-  // rising edge before (specification, "The crossing"); a strobe consumes it.
-  wire [4:0] strobes = {wr_diag, wr_control, wr_expect, wr_mask, wr_config};
+  // rising edge before (specification, "The crossing"); a strobe consumes it. Target and
+  // LOST_WRITE are tracked whole, the payload at bit_pos.
+  reg [$clog2(PAYLOAD_W)-1:0] bit_pos;  // free initial value, then held
+  always @(posedge gclk) bit_pos <= bit_pos;
+  always @* assume (bit_pos < PAYLOAD_W);
+
+  wire [5:0] strobes = {wr_chain_len, wr_diag, wr_control, wr_expect, wr_mask, wr_config};
   wire any_strobe = |strobes;
 
   reg tlr_at_rise = 1'b1;  // as the TLR flag at power-up
   reg pending = 1'b0;  // a loaded request not yet delivered
   reg [TGT_W-1:0] issued_target;
   reg issued_lost_write;
-  reg [PAYLOAD_W-1:0] issued_payload;
+  reg issued_payload_bit;
 
   wire issue = tck_fall && upd_accept_reg && !tlr_at_rise;
 
@@ -178,7 +195,7 @@ module alb_xing_props #(
     if (issue) begin
       issued_target <= upd_target_reg;
       issued_lost_write <= upd_lost_write_reg;
-      issued_payload <= upd_payload_reg;
+      issued_payload_bit <= payload_in[bit_pos];
     end
     if (issue) begin
       pending <= 1'b1;
@@ -189,15 +206,77 @@ module alb_xing_props #(
 
   always @* begin
     if (rst_n_reg) begin
-      assert ((strobes & (strobes - 5'd1)) == 5'd0);
+      assert ((strobes & (strobes - 6'd1)) == 6'd0);
       if (any_strobe) begin
         assert (pending);
-        assert (strobes == (5'd1 << issued_target));
-        assert (wr_payload == issued_payload);
+        assert (strobes == (6'd1 << issued_target));
+        assert (wr_payload[bit_pos] == issued_payload_bit);
         assert (wr_lost_write == issued_lost_write);
       end
     end
   end
+
+`else
+  // ---------------------------------------------------------------- status path
+  // Publish: the clk side loads the snapshot and toggles s_req. Copy: the TCK side loads
+  // status_copy_reg on a rising edge. Both events are the design's; what they move is checked
+  // at bit_pos against the harness's own record of the live word at each publish.
+  reg [$clog2(STATUS_WORD_W)-1:0] bit_pos;  // free initial value, then held
+  always @(posedge gclk) bit_pos <= bit_pos;
+  always @* assume (bit_pos < STATUS_WORD_W);
+
+  wire publish_now = clk_rise && dut.publish;
+  wire copy_now = tck_rise && !tlr_reg && (dut.tlr_hold_reg == 3'd0) &&
+      (dut.s_req_tck_sync != dut.s_ack_reg);
+  wire snapshot_bit = dut.snapshot_reg[bit_pos];
+
+  reg published_valid = 1'b0;  // some word was published since power-up
+  reg published_bit;  // live word at the last publish
+  reg snapshot_prev_bit;  // snapshot one step ago
+  reg copy_known = 1'b0;  // a TLR edge has reset the copy since power-up
+  reg copy_expected_bit;  // 0 after TLR, else the word of the last copy
+
+  always @(posedge gclk) begin
+    snapshot_prev_bit <= snapshot_bit;
+    if (publish_now) begin
+      published_valid <= 1'b1;
+      published_bit   <= status_in[bit_pos];
+    end
+    if (tck_rise && tlr_reg) begin
+      copy_known <= 1'b1;
+      copy_expected_bit <= 1'b0;
+    end else if (copy_now) begin
+      copy_expected_bit <= published_bit;
+    end
+  end
+
+  // Snapshot changes land on clk edges two steps apart: equal to the previous step's value means
+  // unchanged for at least one clk period before this edge.
+  always @* begin
+    if (copy_now) begin
+      assert (published_valid);
+      assert (snapshot_bit == snapshot_prev_bit);
+      assert (snapshot_bit == published_bit);
+    end
+    if (copy_known) begin
+      assert (tck_status_word[bit_pos] == copy_expected_bit);
+    end
+  end
+
+  // Not vacuous: a copy after a clk reset that came while a transfer was in flight.
+  reg reset_mid_transfer = 1'b0;
+  always @(posedge gclk) begin
+    if (tck_rise && tlr_reg) begin
+      reset_mid_transfer <= 1'b0;
+    end else if (clk_rise && !rst_n_reg && published_valid && (dut.s_req_reg != dut.s_ack_reg)) begin
+      reset_mid_transfer <= 1'b1;
+    end
+  end
+
+  always @* begin
+    cover (copy_now && reset_mid_transfer);
+  end
+`endif
 
 endmodule
 
@@ -221,7 +300,7 @@ module alb_sync #(
   wire [WIDTH-1:0] late = resolve_old & ~late_reg & (d ^ first);
 
   always @(posedge clk) begin
-    late_reg <= late;
+    late_reg   <= late;
     stages_reg <= {stages_reg[WIDTH*(STAGES-1)-1:0], (d & ~late) | (first & late)};
   end
 

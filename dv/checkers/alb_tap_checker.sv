@@ -1,5 +1,5 @@
-// Bound checker of alb_tap against a reference 1149.1 state machine: reset by TMS, the TLR flag,
-// TDO enable only while shifting, and the one-cycle update accept.
+// Bound checker of alb_tap against a reference 1149.1 state machine: reset by TMS, the TLR flag
+// and its synchronous part tlr_next, TDO enable only while shifting, the one-cycle update accept.
 
 module alb_tap_checker #(
     parameter integer NUM_CHAINS = 32,
@@ -7,7 +7,7 @@ module alb_tap_checker #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16,
     parameter [31:0] IDCODE = 32'h1A1B_0001
@@ -18,6 +18,7 @@ module alb_tap_checker #(
     trst_sync_n,
     tdo_en,
     tlr,
+    tlr_next,
     upd_accept,
     busy
 );
@@ -30,6 +31,7 @@ module alb_tap_checker #(
   input wire trst_sync_n;
   input wire tdo_en;
   input wire tlr;
+  input wire tlr_next;
   input wire upd_accept;
   input wire busy;
 
@@ -116,8 +118,15 @@ module alb_tap_checker #(
   wire checks_off = !trst_n || !trst_sync_n || trst_since_edge || !ref_known;
 
   // upd_accept is not reset by TRST*: it is defined from the first rising edge on.
-  reg accept_defined = 1'b0;
+  reg  accept_defined = 1'b0;
   always @(posedge tck) accept_defined <= 1'b1;
+
+  reg tlr_next_q;
+  reg trst_sync_n_q;  // reset not held at the last rising edge
+  always @(posedge tck) begin
+    tlr_next_q <= tlr_next;
+    trst_sync_n_q <= trst_sync_n;
+  end
 
   // ---------------------------------------------------------------- properties
   a_tms_reset :
@@ -125,6 +134,16 @@ module alb_tap_checker #(
 
   a_tlr_flag :
   assert property (@(posedge tck) disable iff (checks_off) tlr == (ref_state == S_TLR));
+
+  // The reference state is also the held TLR while TRST* holds the state machine: tlr_next then
+  // follows TMS, as the table from Test-Logic-Reset gives.
+  a_tlr_next_table :
+  assert property (@(posedge tck) disable iff (!ref_known || !trst_n) tlr_next == (tap_next(
+      ref_state, tms
+  ) == S_TLR));
+
+  a_tlr_loads_next :
+  assert property (@(posedge tck) disable iff (checks_off || !trst_sync_n_q) tlr == tlr_next_q);
 
   // tdo_en moves on the falling edge: the value seen at a rising edge is that of the state
   // the cycle spent.
@@ -138,13 +157,16 @@ module alb_tap_checker #(
 
   a_accept_into_update_dr :
   assert property (@(posedge tck) disable iff (checks_off)
-      accept_defined && upd_accept |-> (ref_state == S_UPDATE_DR) && !$past(busy));
+      accept_defined && upd_accept |-> (ref_state == S_UPDATE_DR) && !$past(
+      busy
+  ));
 
   c_accept :
   cover property (@(posedge tck) disable iff (checks_off) upd_accept);
 
   c_update_dr_while_busy :
-  cover property (@(posedge tck) disable iff (checks_off)
-      (ref_state == S_UPDATE_DR) && $past(busy) && !upd_accept);
+  cover property (@(posedge tck) disable iff (checks_off) (ref_state == S_UPDATE_DR) && $past(
+      busy
+  ) && !upd_accept);
 
 endmodule

@@ -1,5 +1,6 @@
-// Bound checker of alb_xing: one strobe per request and whole bundles on the config path, busy
-// over the whole handshake, a held holding register, and status copies only of new snapshots.
+// Bound checker of alb_xing: one strobe per request and whole bundles on the config path, req
+// cleared only after two synchronous TLR samples, busy over the whole handshake, a held holding
+// register, and status copies only of settled, newly published snapshots.
 
 module alb_xing_checker #(
     parameter integer NUM_CHAINS = 32,
@@ -7,7 +8,7 @@ module alb_xing_checker #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
@@ -30,10 +31,18 @@ module alb_xing_checker #(
     wr_lost_write,
     tap_reset,
     status_word,
+    wr_chain_len,
+    tlr_next,
     hold_target,
     hold_lost_write,
     hold_payload,
-    s_req
+    req,
+    s_req,
+    publish,
+    snapshot,
+    s_req_tck_sync,
+    s_ack,
+    tlr_hold_done
 );
 
   `include "alb_defs.vh"
@@ -57,13 +66,23 @@ module alb_xing_checker #(
   input wire wr_lost_write;
   input wire tap_reset;
   input wire [STATUS_WORD_W-1:0] status_word;
-  // internal: the holding register and the status request toggle
+  input wire wr_chain_len;
+  input wire tlr_next;
+  // internal: holding register, handshake flops, publish and the TLR hold-off of copies
   input wire [TGT_W-1:0] hold_target;
   input wire hold_lost_write;
   input wire [PAYLOAD_W-1:0] hold_payload;
+  input wire req;
   input wire s_req;
+  input wire publish;
+  input wire [STATUS_WORD_W-1:0] snapshot;
+  input wire s_req_tck_sync;
+  input wire s_ack;
+  input wire tlr_hold_done;  // the TLR_HOLD_EDGES count after Test-Logic-Reset has run out
 
-  wire [4:0] strobes = {wr_diag, wr_control, wr_expect, wr_mask, wr_config};
+  wire copy = !tlr && tlr_hold_done && (s_req_tck_sync != s_ack);
+
+  wire [5:0] strobes = {wr_chain_len, wr_diag, wr_control, wr_expect, wr_mask, wr_config};
   wire any_strobe = |strobes;
 
   // ---------------------------------------------------------------- requests issued, TCK side
@@ -122,7 +141,7 @@ module alb_xing_checker #(
 
   a_bundle_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      any_strobe |-> (strobes == (5'd1 << issued_target)) &&
+      any_strobe |-> (strobes == (6'd1 << issued_target)) &&
                      (wr_payload == issued_payload) && (wr_lost_write == issued_lost_write));
 
   // ---------------------------------------------------------------- TCK side
@@ -133,8 +152,41 @@ module alb_xing_checker #(
       outstanding && (issued_epoch == reset_epoch) |-> busy);
 
   a_hold_stable_while_busy :
-  assert property (@(negedge tck) disable iff (tlr)
-      busy |=> $stable({hold_target, hold_lost_write, hold_payload}));
+  assert property (@(negedge tck) disable iff (tlr) busy |=> $stable(
+      {hold_target, hold_lost_write, hold_payload}
+  ));
+
+  // req: toggled by an issued request, cleared only on a falling edge after tlr_next was high at
+  // the two rising edges before (specification, "The crossing").
+  reg tlr_next_q1 = 1'b0;  // tlr_next at the last rising edge
+  reg tlr_next_q2 = 1'b0;  // and at the one before
+  reg [1:0] tck_falls = 2'd0;  // req is not reset: checks start after two falling edges
+  wire req_clear = tlr_next_q1 && tlr_next_q2;
+  wire req_toggle = upd_accept && !tlr_at_rise;
+
+  always @(posedge tck) begin
+    tlr_next_q1 <= tlr_next;
+    tlr_next_q2 <= tlr_next_q1;
+  end
+
+  always @(negedge tck) if (tck_falls != 2'd3) tck_falls <= tck_falls + 2'd1;
+
+  a_req_cleared_after_two_tlr :
+  assert property (@(negedge tck) disable iff (tck_falls < 2'd2) req_clear |=> !req);
+
+  a_req_falls_only_by_toggle_or_tlr :
+  assert property (@(negedge tck) disable iff (tck_falls < 2'd2) $fell(
+      req
+  ) |-> $past(
+      req_clear || req_toggle
+  ));
+
+  a_req_rises_only_by_toggle :
+  assert property (@(negedge tck) disable iff (tck_falls < 2'd2) $rose(
+      req
+  ) |-> $past(
+      req_toggle && !req_clear
+  ));
 
   // ---------------------------------------------------------------- status path
   reg s_req_prev = 1'b0;
@@ -144,8 +196,8 @@ module alb_xing_checker #(
   reg [STATUS_WORD_W-1:0] published;  // snapshot of the last publish
 
   always @(posedge clk) begin
-    s_req_prev <= s_req;
-    rst_n_prev <= rst_n;
+    s_req_prev  <= s_req;
+    rst_n_prev  <= rst_n;
     status_prev <= status_word;
     if (s_req != s_req_prev) begin
       s_toggles <= s_toggles + 1;
@@ -175,6 +227,55 @@ module alb_xing_checker #(
   a_status_copy_new_toggle :
   assert property (@(posedge tck) disable iff (tlr)
       copy_changed |-> (s_toggles_q != s_copied) && (tck_status_word == published_q));
+
+  // Every copy takes a snapshot that has not changed for at least one clk period before the copy
+  // edge and is the word of the last publish; the copy is 0 after TLR, else that word.
+  realtime snapshot_changed_at = 0.0;
+  realtime clk_rise_at = 0.0;
+  realtime clk_period = 0.0;
+  reg [STATUS_WORD_W-1:0] last_published;
+  reg published_valid = 1'b0;
+  reg [STATUS_WORD_W-1:0] copy_expected;
+  reg copy_known = 1'b0;
+
+  always @(snapshot) snapshot_changed_at = $realtime;
+
+  always @(posedge clk) begin
+    clk_period  = $realtime - clk_rise_at;
+    clk_rise_at = $realtime;
+    if (publish) begin
+      last_published  <= status_word;
+      published_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge tck) begin
+    if (tlr) begin
+      copy_expected <= {STATUS_WORD_W{1'b0}};
+      copy_known <= 1'b1;
+    end else if (copy) begin
+      copy_expected <= last_published;
+    end
+  end
+
+  a_copy_snapshot_settled :
+  assert property (@(posedge tck) disable iff (tlr)
+      copy |-> published_valid && (snapshot == last_published) &&
+               ($realtime - snapshot_changed_at >= clk_period));
+
+  a_copy_word :
+  assert property (@(posedge tck) copy_known |-> (tck_status_word == copy_expected));
+
+  // Not vacuous: a copy after a clk reset that came while a status transfer was in flight.
+  reg reset_mid_transfer = 1'b0;
+
+  always @(posedge clk) begin
+    if (tap_reset) reset_mid_transfer <= 1'b0;
+    else if (!rst_n && published_valid && (s_req != s_ack)) reset_mid_transfer <= 1'b1;
+  end
+
+  c_copy_after_mid_transfer_reset :
+  cover property (@(posedge tck) disable iff (tlr) copy && reset_mid_transfer);
 
   // ---------------------------------------------------------------- cover points
   c_request_delivered :

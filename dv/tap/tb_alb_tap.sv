@@ -20,7 +20,7 @@ module tb_alb_tap;
   localparam integer PRPG_W = 64;
   localparam integer MISR_W = 64;
   localparam integer NUM_DOMAINS = 4;
-  localparam integer MASK_ENTRIES = 16;
+  localparam integer MASK_ENTRIES = 32;
   localparam integer CKPT_DEPTH = 16;
   localparam string CFG_NAME = "mcu";
 `endif
@@ -28,6 +28,25 @@ module tb_alb_tap;
   localparam [31:0] IDCODE = 32'h1A1B_0001;
 
   `include "alb_defs.vh"
+
+  // Register lengths from the specification's tables ("JTAG registers").
+`ifdef ALB_PAD
+  localparam int LEN_CONFIG = 97;
+  localparam int LEN_MASK = 36;
+  localparam int LEN_EXPECT = 36;
+  localparam int LEN_CHAINLEN = 9;
+  localparam int LEN_STATUS = 71;
+  localparam int LEN_DIAG = 43;
+`else
+  localparam int LEN_CONFIG = 165;
+  localparam int LEN_MASK = 39;
+  localparam int LEN_EXPECT = 69;
+  localparam int LEN_CHAINLEN = 16;
+  localparam int LEN_STATUS = 75;
+  localparam int LEN_DIAG = 75;
+`endif
+  localparam int LEN_CONTROL = 3;
+  localparam int LEN_IDCODE = 32;
 
   localparam int MODEL_W = 256;
   localparam int RANDOM_OPS = 400;
@@ -40,6 +59,7 @@ module tb_alb_tap;
   wire tdo;
   wire tdo_en;
   wire tlr;
+  wire tlr_next;
   wire upd_accept;
   wire [TGT_W-1:0] upd_target;
   wire [PAYLOAD_W-1:0] upd_payload;
@@ -68,6 +88,7 @@ module tb_alb_tap;
       .tdo(tdo),
       .tdo_en(tdo_en),
       .tlr(tlr),
+      .tlr_next(tlr_next),
       .upd_accept(upd_accept),
       .upd_target(upd_target),
       .upd_payload(upd_payload),
@@ -88,20 +109,21 @@ module tb_alb_tap;
   // ---------------------------------------------------------------- register map, from the specification
   function automatic int reg_len(bit [IR_W-1:0] ir);
     case (ir)
-      IR_IDCODE: return IDCODE_LEN;
-      IR_CONFIG: return CFG_LEN;
-      IR_MASK: return MASK_LEN;
-      IR_EXPECT: return EXP_LEN;
-      IR_CONTROL: return CTL_LEN;
-      IR_STATUS: return STAT_LEN;
-      IR_DIAG: return DIAG_LEN;
+      IR_IDCODE: return LEN_IDCODE;
+      IR_CONFIG: return LEN_CONFIG;
+      IR_MASK: return LEN_MASK;
+      IR_EXPECT: return LEN_EXPECT;
+      IR_CONTROL: return LEN_CONTROL;
+      IR_STATUS: return LEN_STATUS;
+      IR_DIAG: return LEN_DIAG;
+      IR_CHAINLEN: return LEN_CHAINLEN;
       default: return 1;  // BYPASS and every undefined code
     endcase
   endfunction
 
   function automatic bit is_writable(bit [IR_W-1:0] ir);
     return ir == IR_CONFIG || ir == IR_MASK || ir == IR_EXPECT || ir == IR_CONTROL ||
-        ir == IR_DIAG;
+        ir == IR_DIAG || ir == IR_CHAINLEN;
   endfunction
 
   function automatic bit is_private(bit [IR_W-1:0] ir);
@@ -109,7 +131,7 @@ module tb_alb_tap;
   endfunction
 
   function automatic bit sets_lost_write(bit [IR_W-1:0] ir);
-    return ir == IR_CONFIG || ir == IR_MASK || ir == IR_EXPECT;
+    return ir == IR_CONFIG || ir == IR_MASK || ir == IR_EXPECT || ir == IR_CHAINLEN;
   endfunction
 
   function automatic bit [TGT_W-1:0] target_of(bit [IR_W-1:0] ir);
@@ -118,6 +140,7 @@ module tb_alb_tap;
       IR_MASK: return TGT_MASK;
       IR_EXPECT: return TGT_EXPECT;
       IR_CONTROL: return TGT_CONTROL;
+      IR_CHAINLEN: return TGT_CHAINLEN;
       default: return TGT_DIAG;
     endcase
   endfunction
@@ -166,7 +189,7 @@ module tb_alb_tap;
   bit checks_on = 0;
 
   int trans_seen[16][2];
-  int n_accept[5];
+  int n_accept[6];
   int n_drop_short = 0;
   int n_drop_busy = 0;
   int n_checks = 0;
@@ -189,14 +212,14 @@ module tb_alb_tap;
       IR_STATUS: begin
         m_dr[STAT_FIELDS_LSB+:SW_STAT_W] = status_word[SW_STAT_W-1:0];
         m_dr[STAT_PROGRESS_LSB+:PATTERN_W] = progress;
-        m_dr_known[STAT_LEN-1:RESULT_W] = '1;
+        m_dr_known[LEN_STATUS-1:RESULT_W] = '1;
       end
       IR_DIAG: begin
         m_dr[DIAG_ECHO_LSB+:DIAG_IDX_W] = status_word[SW_DIAG_IDX_LSB+:DIAG_IDX_W];
         m_dr[DIAG_DATA_LSB+:DIAG_DATA_W] = status_word[SW_DIAG_DATA_LSB+:DIAG_DATA_W];
-        m_dr_known[DIAG_LEN-1:RESULT_W] = '1;
+        m_dr_known[LEN_DIAG-1:RESULT_W] = '1;
       end
-      IR_CONFIG, IR_MASK, IR_EXPECT, IR_CONTROL: ;  // result only; the other bits are not specified
+      IR_CONFIG, IR_MASK, IR_EXPECT, IR_CONTROL, IR_CHAINLEN: ;  // result only; rest unspecified
       default: m_dr_known[0] = 1'b1;  // BYPASS captures 0
     endcase
   endtask
@@ -306,6 +329,9 @@ module tb_alb_tap;
       fail($sformatf("TDO=%b, expected %b in Shift-IR", tdo, m_ir_shift[0]));
     if (tlr !== (m_state == JTAG_TLR))
       fail($sformatf("tlr=%b in %s", tlr, jtag_state_name(m_state)));
+    // Also while TRST* holds the state machine in Test-Logic-Reset: then it follows TMS.
+    if (tlr_next !== (next_table[m_state][tms] == JTAG_TLR))
+      fail($sformatf("tlr_next=%b in %s with TMS %b", tlr_next, jtag_state_name(m_state), tms));
     check_bundle("before rising edge");
   endtask
 
@@ -397,7 +423,7 @@ module tb_alb_tap;
   task automatic read_result(output bit [RESULT_W-1:0] result);
     logic [JTAG_MAX_DR-1:0] dout;
     ir_scan(IR_STATUS);  // a STATUS update leaves the result field alone
-    jtag_dr_scan(STAT_LEN, '0, dout);
+    jtag_dr_scan(LEN_STATUS, '0, dout);
     result = dout[RESULT_W-1:0];
   endtask
 
@@ -437,7 +463,7 @@ module tb_alb_tap;
     logic [JTAG_MAX_DR-1:0] din;
     logic [JTAG_MAX_DR-1:0] dout;
     din = random_bits();
-    jtag_dr_scan(IDCODE_LEN + 8, din, dout);
+    jtag_dr_scan(LEN_IDCODE + 8, din, dout);
     if (dout[31:0] !== IDCODE || dout[39:32] !== din[7:0])
       fail($sformatf("%s: DR read %010h, expected IDCODE %08h then TDI", what, dout[39:0], IDCODE));
   endtask
@@ -530,14 +556,14 @@ module tb_alb_tap;
   endtask
 
   task automatic test_scan_length();
-    bit [IR_W-1:0] regs[5] = '{IR_CONFIG, IR_MASK, IR_EXPECT, IR_CONTROL, IR_DIAG};
+    bit [IR_W-1:0] regs[6] = '{IR_CONFIG, IR_MASK, IR_EXPECT, IR_CONTROL, IR_DIAG, IR_CHAINLEN};
     logic [JTAG_MAX_DR-1:0] data;
     int len;
     int extra;
     phase = "scan length";
     set_busy(0);
     jtag_reset_tms();
-    for (int r = 0; r < 5; r++) begin
+    for (int r = 0; r < 6; r++) begin
       len = reg_len(regs[r]);
       write_reg(regs[r], len - 1, random_bits(), 0, 0);
       expect_result(RES_DROPPED_SHORT, $sformatf("IR %02h, len - 1 shifts", regs[r]));
@@ -559,43 +585,56 @@ module tb_alb_tap;
     phase = "result and LOST_WRITE";
     set_busy(0);
     jtag_reset_tms();
-    write_reg(IR_MASK, MASK_LEN, random_bits(), 1, 0);
+    write_reg(IR_MASK, LEN_MASK, random_bits(), 1, 0);
     set_busy(1);  // busy held high: every write dropped, nothing queued
-    write_reg(IR_CONFIG, CFG_LEN, random_bits(), 0, 0);
+    write_reg(IR_CONFIG, LEN_CONFIG, random_bits(), 0, 0);
     expect_result(RES_DROPPED_BUSY, "CONFIG while busy");
     expect_result(RES_DROPPED_BUSY, "STATUS update leaves the result");
-    write_reg(IR_CONTROL, CTL_LEN, random_bits(), 0, 0);
-    write_reg(IR_DIAG, DIAG_LEN + 3, random_bits(), 0, 0);
-    write_reg(IR_EXPECT, EXP_LEN, random_bits(), 0, 0);
+    write_reg(IR_CONTROL, LEN_CONTROL, random_bits(), 0, 0);
+    write_reg(IR_DIAG, LEN_DIAG + 3, random_bits(), 0, 0);
+    write_reg(IR_EXPECT, LEN_EXPECT, random_bits(), 0, 0);
     expect_result(RES_DROPPED_BUSY, "EXPECT while busy");
-    write_reg(IR_CONTROL, CTL_LEN - 1, random_bits(), 0, 0);
+    write_reg(IR_CONTROL, LEN_CONTROL - 1, random_bits(), 0, 0);
     expect_result(RES_DROPPED_SHORT, "short CONTROL while busy");
-    write_reg(IR_CONTROL, CTL_LEN, random_bits(), 0, 0);
+    write_reg(IR_CONTROL, LEN_CONTROL, random_bits(), 0, 0);
     ir_scan(IR_IDCODE);
-    jtag_dr_scan(IDCODE_LEN, random_bits(), dout);
+    jtag_dr_scan(LEN_IDCODE, random_bits(), dout);
     ir_scan(5'h03);
     jtag_dr_scan(1, random_bits(), dout);
     expect_result(RES_DROPPED_BUSY, "IDCODE and BYPASS updates leave the result");
     set_busy(0);
-    write_reg(IR_CONTROL, CTL_LEN, random_bits(), 1, 1);
+    write_reg(IR_CONTROL, LEN_CONTROL, random_bits(), 1, 1);
     expect_result(RES_OK, "CONTROL after busy");
-    write_reg(IR_DIAG, DIAG_LEN, random_bits(), 1, 1);
-    write_reg(IR_CONFIG, CFG_LEN, random_bits(), 1, 0);  // CONFIG carries 0 and clears the flag
-    write_reg(IR_EXPECT, EXP_LEN, random_bits(), 1, 0);
+    write_reg(IR_DIAG, LEN_DIAG, random_bits(), 1, 1);
+    write_reg(IR_CONFIG, LEN_CONFIG, random_bits(), 1, 0);  // CONFIG carries 0 and clears the flag
+    write_reg(IR_EXPECT, LEN_EXPECT, random_bits(), 1, 0);
     write_reg(IR_CONTROL, 1, random_bits(), 0, 0);
-    write_reg(IR_DIAG, DIAG_LEN - 1, random_bits(), 0, 0);
-    write_reg(IR_MASK, MASK_LEN, random_bits(), 1, 0);  // dropped CONTROL, DIAG set nothing
-    write_reg(IR_MASK, MASK_LEN - 1, random_bits(), 0, 0);
+    write_reg(IR_DIAG, LEN_DIAG - 1, random_bits(), 0, 0);
+    write_reg(IR_MASK, LEN_MASK, random_bits(), 1, 0);  // dropped CONTROL, DIAG set nothing
+    write_reg(IR_MASK, LEN_MASK - 1, random_bits(), 0, 0);
     expect_result(RES_DROPPED_SHORT, "short MASK");
-    write_reg(IR_CONTROL, CTL_LEN, random_bits(), 1, 1);
+    write_reg(IR_CONTROL, LEN_CONTROL, random_bits(), 1, 1);
     jtag_reset_tms();
     expect_result(RES_OK, "Test-Logic-Reset sets OK");
-    write_reg(IR_CONTROL, CTL_LEN, random_bits(), 1, 0);  // and clears LOST_WRITE
+    write_reg(IR_CONTROL, LEN_CONTROL, random_bits(), 1, 0);  // and clears LOST_WRITE
     set_busy(1);
-    write_reg(IR_MASK, MASK_LEN, random_bits(), 0, 0);
+    write_reg(IR_MASK, LEN_MASK, random_bits(), 0, 0);
     jtag_reset_trst(30);
     set_busy(0);
-    write_reg(IR_EXPECT, EXP_LEN, random_bits(), 1, 0);
+    write_reg(IR_EXPECT, LEN_EXPECT, random_bits(), 1, 0);
+    // CHAINLEN: a short or a busy drop sets LOST_WRITE, as for MASK and EXPECT.
+    write_reg(IR_CHAINLEN, LEN_CHAINLEN, random_bits(), 1, 0);
+    expect_result(RES_OK, "CHAINLEN");
+    write_reg(IR_CHAINLEN, LEN_CHAINLEN - 1, random_bits(), 0, 0);
+    expect_result(RES_DROPPED_SHORT, "short CHAINLEN");
+    write_reg(IR_CONTROL, LEN_CONTROL, random_bits(), 1, 1);
+    write_reg(IR_CONFIG, LEN_CONFIG, random_bits(), 1, 0);
+    set_busy(1);
+    write_reg(IR_CHAINLEN, LEN_CHAINLEN, random_bits(), 0, 0);
+    expect_result(RES_DROPPED_BUSY, "CHAINLEN while busy");
+    set_busy(0);
+    write_reg(IR_CHAINLEN, LEN_CHAINLEN + 2, random_bits(), 1, 1);
+    write_reg(IR_CONFIG, LEN_CONFIG, random_bits(), 1, 0);
   endtask
 
   // TRST* in Shift-DR: no update, Test-Logic-Reset, IDCODE selected.
@@ -608,7 +647,7 @@ module tb_alb_tap;
     for (int trial = 0; trial < 6; trial++) begin
       ir_scan(IR_CONFIG);
       pulses_before = accept_pulses;
-      shifts = (trial < 3) ? $urandom_range(1, CFG_LEN - 1) : CFG_LEN + trial;
+      shifts = (trial < 3) ? $urandom_range(1, LEN_CONFIG - 1) : LEN_CONFIG + trial;
       jtag_goto(JTAG_SHIFT_DR);
       repeat (shifts) jtag_clock(1'b0, 1'($urandom), tdo_bit);
       fork
@@ -649,7 +688,7 @@ module tb_alb_tap;
       ir_scan(IR_CONFIG);
       data = random_bits();
       jtag_goto(JTAG_SHIFT_DR);
-      for (int i = 0; i < CFG_LEN; i++) jtag_clock(i == CFG_LEN - 1, data[i], tdo_bit);
+      for (int i = 0; i < LEN_CONFIG; i++) jtag_clock(i == LEN_CONFIG - 1, data[i], tdo_bit);
       fork
         begin
           #((jtag_half_ns + offset) * 1ns);
@@ -673,10 +712,10 @@ module tb_alb_tap;
 
   // ---------------------------------------------------------------- random traffic
   function automatic bit [IR_W-1:0] random_ir();
-    bit [IR_W-1:0] regs[7] = '{IR_CONFIG, IR_MASK, IR_EXPECT, IR_CONTROL, IR_DIAG, IR_STATUS,
-                               IR_IDCODE};
+    bit [IR_W-1:0] regs[8] = '{IR_CONFIG, IR_MASK, IR_EXPECT, IR_CONTROL, IR_DIAG, IR_STATUS,
+                               IR_IDCODE, IR_CHAINLEN};
     if ($urandom_range(0, 3) == 0) return IR_W'($urandom);
-    return regs[$urandom_range(0, 6)];
+    return regs[$urandom_range(0, 7)];
   endfunction
 
   // A DR scan of about the register's length, with optional pauses and either exit path.
@@ -786,7 +825,7 @@ module tb_alb_tap;
       for (int t = 0; t < 2; t++)
         if (trans_seen[s][t] == 0)
           fail($sformatf("transition %s TMS %0d never exercised", jtag_state_name(s), t));
-    for (int g = 0; g < 5; g++)
+    for (int g = 0; g < 6; g++)
       if (n_accept[g] == 0) fail($sformatf("no accepted update for target %0d", g));
     if (n_drop_short == 0 || n_drop_busy == 0) fail("no DROPPED_SHORT or DROPPED_BUSY update");
   endtask
@@ -796,7 +835,7 @@ module tb_alb_tap;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int s = 0; s < 16; s++) trans_seen[s] = '{0, 0};
-    for (int g = 0; g < 5; g++) n_accept[g] = 0;
+    for (int g = 0; g < 6; g++) n_accept[g] = 0;
     busy = 0;
     status_word = '0;
     progress = '0;

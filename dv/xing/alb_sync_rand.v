@@ -1,6 +1,7 @@
 // Verification model of alb_sync for the crossing bench: each bit change takes STAGES or
 // STAGES + 1 cycles at random (first flop metastable, resolving to the old value), seeded by
-// +seed=<n>. A bit that settled before a later change of the same bus samples cleanly.
+// +seed=<n>. A bit that settled before a later change of the same bus samples cleanly. A bench
+// may pin the choice: force_late = 0 never late, 1 always late, -1 random.
 
 module alb_sync #(
     parameter integer WIDTH  = 1,
@@ -18,6 +19,7 @@ module alb_sync #(
   realtime latest_change;
   realtime last_edge;
   integer unsigned rng;
+  int force_late = -1;
 
   function automatic integer unsigned name_hash(input string name);
     integer unsigned h;
@@ -55,7 +57,8 @@ module alb_sync #(
         rng = rng ^ (rng << 13);
         rng = rng ^ (rng >> 17);
         rng = rng ^ (rng << 5);
-        if (!rng[7]) first_reg[i] <= d[i];  // else metastable: keeps the old value one cycle
+        if (force_late == 0 || (force_late < 0 && !rng[7])) first_reg[i] <= d[i];
+        // else metastable: keeps the old value one cycle
       end else begin
         first_reg[i] <= d[i];
       end

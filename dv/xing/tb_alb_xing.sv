@@ -1,8 +1,8 @@
 `timescale 1ns / 1ps
 // Unit bench for alb_xing with the random-latency alb_sync model: random clock ratios, TAP-like
-// config traffic, status and progress traffic, stopped TCK, TAP and clk resets. Scoreboard:
-// every accepted bundle delivered whole exactly once or, under a reset, dropped; no torn word.
-// Configuration: mcu by default, pad with +define+ALB_PAD.
+// config traffic, status and progress traffic, stopped TCK, TAP and clk resets, then directed
+// TRST* and clk-reset corners. Scoreboard: every accepted bundle delivered whole exactly once or,
+// under a reset, dropped; every status copy a published word. mcu by default, pad with ALB_PAD.
 
 module tb_alb_xing;
 
@@ -21,7 +21,7 @@ module tb_alb_xing;
   localparam integer PRPG_W = 64;
   localparam integer MISR_W = 64;
   localparam integer NUM_DOMAINS = 4;
-  localparam integer MASK_ENTRIES = 16;
+  localparam integer MASK_ENTRIES = 32;
   localparam integer CKPT_DEPTH = 16;
   localparam string CFG_NAME = "mcu";
 `endif
@@ -39,6 +39,7 @@ module tb_alb_xing;
   // ---------------------------------------------------------------- unit under test
   logic tck;
   logic tlr;
+  logic tlr_next;
   logic upd_accept;
   logic [TGT_W-1:0] upd_target;
   logic [PAYLOAD_W-1:0] upd_payload;
@@ -53,6 +54,7 @@ module tb_alb_xing;
   wire wr_expect;
   wire wr_control;
   wire wr_diag;
+  wire wr_chain_len;
   wire [PAYLOAD_W-1:0] wr_payload;
   wire wr_lost_write;
   wire tap_reset;
@@ -71,6 +73,7 @@ module tb_alb_xing;
   ) dut (
       .tck(tck),
       .tlr(tlr),
+      .tlr_next(tlr_next),
       .upd_accept(upd_accept),
       .upd_target(upd_target),
       .upd_payload(upd_payload),
@@ -85,6 +88,7 @@ module tb_alb_xing;
       .wr_expect(wr_expect),
       .wr_control(wr_control),
       .wr_diag(wr_diag),
+      .wr_chain_len(wr_chain_len),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(tap_reset),
@@ -163,6 +167,10 @@ module tb_alb_xing;
     return "";
   endfunction
 
+  // Keys of the words the clk side published (loaded into the snapshot).
+  bit published_keys[int unsigned];
+  always @(dut.snapshot_reg) published_keys[dut.snapshot_reg[WORD_KEY_LSB+:32]] = 1;
+
   // ---------------------------------------------------------------- progress source
   realtime pd_time[PD_LOG];
   bit [PATTERN_W-1:0] pd_value[PD_LOG];
@@ -214,13 +222,26 @@ module tb_alb_xing;
   int cov_runs = 0;
   int status_copies = 0;
   int tlr_pulses = 0;
+  int cov_rst_mid_status = 0;
+  int cov_visit_trst = 0;
+  int cov_trst_rise = 0;
+  int cov_trst_fall = 0;
+
+  // Directed cases: no random TLR, TRST*, stops or clk resets; updates only when asked.
+  bit directed = 0;
+  bit force_update = 0;
+  bit [TGT_W-1:0] force_target;
+  bit force_run = 0;  // CONTROL payload with RUN set
+  bit force_tlr_visit = 0;  // enter Test-Logic-Reset by TMS at the next rising edge, for one TCK
+  int trst_before_rise_ps = -1;  // TRST* this long before the next rising edge
+  int trst_before_fall_ps = -1;  // TRST* this long before the next falling edge
 
   task automatic mark_all_droppable();
     foreach (outstanding[i]) outstanding[i].droppable = 1;
   endtask
 
-  function automatic int target_index(bit [4:0] strobes);
-    for (int i = 0; i < 5; i++) if (strobes[i]) return i;
+  function automatic int target_index(bit [5:0] strobes);
+    for (int i = 0; i < 6; i++) if (strobes[i]) return i;
     return -1;
   endfunction
 
@@ -232,16 +253,16 @@ module tb_alb_xing;
   int cycles_since_strobe = 100;
 
   always @(negedge clk) begin
-    bit [4:0] strobes;
+    bit [5:0] strobes;
     int tgt;
     int match;
-    strobes = {wr_diag, wr_control, wr_expect, wr_mask, wr_config};
+    strobes = {wr_chain_len, wr_diag, wr_control, wr_expect, wr_mask, wr_config};
     if (!clk_reset_applied) strobes = '0;  // flops hold random values until the first reset edge
     cycles_since_strobe++;
     if (cycles_since_strobe <= 2 && wr_payload !== last_strobe_payload && strobes == 0)
       fail("wr_payload changed within two cycles after its strobe");
     if (strobes != 0) begin
-      if ($countones(strobes) != 1) fail($sformatf("several strobes at once: %05b", strobes));
+      if ($countones(strobes) != 1) fail($sformatf("several strobes at once: %06b", strobes));
       tgt = target_index(strobes);
       match = -1;
       foreach (outstanding[i])
@@ -295,8 +316,8 @@ module tb_alb_xing;
     if (started && $realtime != last_tck_edge)
       fail($sformatf("tck_status_word or tck_progress changed away from a TCK edge (last clk edge %0.3f ns)",
                      last_clk_edge));
-  always @(wr_config or wr_mask or wr_expect or wr_control or wr_diag or wr_payload or
-           wr_lost_write or tap_reset)
+  always @(wr_config or wr_mask or wr_expect or wr_control or wr_diag or wr_chain_len or
+           wr_payload or wr_lost_write or tap_reset)
     if (started && $realtime != last_clk_edge) fail("clk-side output changed away from a clk edge");
 
   // ---------------------------------------------------------------- TLR seen on the clk side
@@ -308,7 +329,6 @@ module tb_alb_xing;
     tlr_pulses++;
     tlr_unseen = 1;
     mark_all_droppable();
-    req_parity = 0;
   end
 
   always @(negedge clk) begin
@@ -328,6 +348,7 @@ module tb_alb_xing;
 
   // ---------------------------------------------------------------- clk side: status source, runs, resets
   int clk_reset_delay = -1;  // requested by the TAP driver: assert rst_n low in this many cycles
+  int mid_status_reset = 0;  // directed: a clk reset of this many cycles once s_req != s_ack
   int rst_left = 0;
   int run_timer = 10;
   int run_patterns_left = 0;
@@ -361,7 +382,11 @@ module tb_alb_xing;
       clk_reset_start($urandom_range(1, 10));
     end else if (clk_reset_delay > 0) begin
       clk_reset_delay--;
-    end else if (started && $urandom_range(0, 2999) == 0) begin
+    end else if (mid_status_reset > 0 && rst_n && dut.s_req_reg != dut.s_ack_reg) begin
+      clk_reset_start(mid_status_reset);  // a status transfer is in flight
+      mid_status_reset = 0;
+      cov_rst_mid_status++;
+    end else if (started && !directed && $urandom_range(0, 2999) == 0) begin
       clk_reset_start($urandom_range(1, 10));
     end
     // the run as alb_seq would step it: patterns_done at most once per 5 cycles
@@ -455,6 +480,9 @@ module tb_alb_xing;
     int window_edges;
     if (!started) return;
     problem = word_problem(tck_status_word, zero_word_ok);
+    if (problem == "" && tck_status_word != '0 &&
+        !published_keys.exists(tck_status_word[WORD_KEY_LSB+:32]))
+      problem = "a word the clk side never loaded into the snapshot";
     if (problem != "")
       fail($sformatf("%s: tck_status_word %s (key %0d, state %0d)", when, problem,
                      tck_status_word[WORD_KEY_LSB+:32], tck_status_word[SW_STATE_LSB+:STATE_W]));
@@ -533,22 +561,46 @@ module tb_alb_xing;
   endtask
 
   // Asynchronous set of the TLR flag, as TRST* does; the TAP then stays in Test-Logic-Reset for
-  // the synchronizer's two edges and at least one more.
+  // the synchronizer's two edges (tlr_next follows TMS there) and at least one more.
+  int trst_release_edges = 0;
+
   task automatic trst_now();
     tlr = 1'b1;
     tlr_hold = $urandom_range(3, 5);
+    trst_release_edges = 2;
   endtask
+
+  // tlr_next at the last two rising edges: req clears at the falling edge after both were high.
+  bit tlr_next_q1 = 0;
+  bit tlr_next_q2 = 0;
 
   task automatic tck_cycle();
     bit busy_at_rise;
     bit update_cycle;
     bit trst_in_high;
+    bit enter_tlr;
     int split;
-    wait_ps(tck_half_ps);
+    // low phase: TMS for the coming rising edge, hence tlr_next (state_next == TLR)
+    enter_tlr = 0;
+    if (tlr_hold > 0) begin
+      tlr_next = (trst_release_edges > 0) ? 1'($urandom) : (tlr_hold > 1);
+    end else begin
+      enter_tlr = force_tlr_visit || (!directed && tap_gap >= 3 && $urandom_range(0, 199) == 0);
+      tlr_next = enter_tlr;
+    end
+    if (trst_before_rise_ps >= 0) begin
+      wait_ps(tck_half_ps - trst_before_rise_ps);
+      trst_now();
+      cov_trst_rise++;
+      wait_ps(trst_before_rise_ps);
+      trst_before_rise_ps = -1;
+    end else wait_ps(tck_half_ps);
     // rising edge
     check_before_rise();
     busy_at_rise = busy;
     tlr_at_rise = tlr;
+    tlr_next_q2 = tlr_next_q1;
+    tlr_next_q1 = tlr_next;
     rise_times[rise_count%64] = $realtime;
     rise_count++;
     last_tck_edge = $realtime;
@@ -556,18 +608,22 @@ module tb_alb_xing;
     update_cycle = 0;
     if (tlr_hold > 0) begin
       tlr_hold--;
+      if (trst_release_edges > 0) trst_release_edges--;
       if (tlr_hold == 0) tlr <= 1'b0;  // leaves Test-Logic-Reset on this edge
       upd_accept <= 1'b0;
       tck_since_tlr = 0;
-    end else if (tap_gap >= 3 && $urandom_range(0, 199) == 0) begin
+    end else if (enter_tlr) begin
       tlr <= 1'b1;  // TMS held high: the flag rises with the edge into Test-Logic-Reset
-      tlr_hold = $urandom_range(1, 4);
+      tlr_hold = force_tlr_visit ? 1 : $urandom_range(1, 4);
+      force_tlr_visit = 0;
       upd_accept <= 1'b0;
       cov_tms_tlr++;
-    end else if (tap_gap >= next_gap && tck_since_tlr >= 6) begin
+    end else if ((directed ? force_update && tap_gap >= 7 : tap_gap >= next_gap) &&
+                 tck_since_tlr >= 6) begin
       update_cycle = 1;
-      next_target = TGT_W'($urandom_range(0, 4));
+      next_target = directed ? force_target : TGT_W'($urandom_range(0, TGT_CHAINLEN));
       next_payload = random_payload(seq_next);
+      if (directed && force_run) next_payload[CTL_RUN_BIT] = 1'b1;
       next_lost = 1'($urandom);
       upd_accept <= !busy_at_rise;  // the TAP drops an update while busy
       upd_target <= next_target;
@@ -575,6 +631,7 @@ module tb_alb_xing;
       upd_lost_write <= next_lost;
       tap_gap = 0;
       next_gap = ($urandom_range(0, 3) == 0) ? $urandom_range(7, 40) : 7;
+      force_update = 0;
     end else begin
       // Shifting: the shift register and decode move, accept stays low.
       upd_accept <= 1'b0;
@@ -585,21 +642,28 @@ module tb_alb_xing;
     tap_gap++;
     if (tlr_hold == 0) tck_since_tlr++;
     // high phase, optionally with TRST* in it
-    trst_in_high = update_cycle && tlr_hold == 0 && $urandom_range(0, 24) == 0;
-    if (trst_in_high) begin
+    trst_in_high = !directed && update_cycle && tlr_hold == 0 && $urandom_range(0, 24) == 0;
+    if (trst_before_fall_ps >= 0) begin
+      wait_ps(tck_half_ps - trst_before_fall_ps);
+      trst_now();
+      cov_trst_fall++;
+      wait_ps(trst_before_fall_ps);
+      trst_before_fall_ps = -1;
+    end else if (trst_in_high) begin
       split = $urandom_range(1, tck_half_ps - 1);
       wait_ps(split);
       trst_now();
       cov_trst_update++;
       wait_ps(tck_half_ps - split);
-    end else if ($urandom_range(0, 99) == 0) begin
+    end else if (!directed && $urandom_range(0, 99) == 0) begin
       stop_tck($urandom_range(1, 40));  // stopped high
       wait_ps(tck_half_ps);
     end else wait_ps(tck_half_ps);
-    // falling edge: the crossing loads when accept is high
+    // falling edge: the crossing loads when accept is high and the flag was low at the rise
     last_tck_edge = $realtime;
     tck = 1'b0;
-    if (upd_accept === 1'b1) begin
+    if (tlr_next_q1 && tlr_next_q2) req_parity = 0;
+    if (upd_accept === 1'b1 && !tlr_at_rise) begin
       bundle_t b;
       b.seq = seq_next;
       b.target = next_target;
@@ -611,10 +675,13 @@ module tb_alb_xing;
       outstanding.push_back(b);
       issued_count++;
       seq_next++;
-      req_parity = !req_parity;
-      if (episode_kind == 4 && $urandom_range(0, 1) == 0) clk_reset_delay = $urandom_range(0, 6);
-      if (episode_kind == 2 || $urandom_range(0, 19) == 0) stop_tck($urandom_range(1, 60));
+      if (!(tlr_next_q1 && tlr_next_q2)) req_parity = !req_parity;
+      if (!directed) begin
+        if (episode_kind == 4 && $urandom_range(0, 1) == 0) clk_reset_delay = $urandom_range(0, 6);
+        if (episode_kind == 2 || $urandom_range(0, 19) == 0) stop_tck($urandom_range(1, 60));
+      end
     end
+    if (directed) return;
     // after the falling edge: random stop, TRST* with TCK stopped
     if (episode_kind == 3 && tlr_hold == 0 && !busy && $urandom_range(0, 9) == 0) begin
       if (req_parity && outstanding.size() == 0) cov_trst_stopped_odd++;
@@ -645,6 +712,140 @@ module tb_alb_xing;
     endcase
   endtask
 
+  // ---------------------------------------------------------------- directed cases
+  task automatic cycles(int n);
+    repeat (n) tck_cycle();
+  endtask
+
+  // TCK cycles until busy is low and nothing is in flight; with busy low the clk side has taken
+  // every request, so a bundle still listed was adopted under a reset: dropped.
+  task automatic settle();
+    int n;
+    n = 0;
+    while (1) begin
+      #1ps;  // busy after the falling edge's updates
+      if (!busy && tlr_hold == 0) begin
+        while (outstanding.size() != 0 && outstanding[0].droppable) begin
+          dropped++;
+          void'(outstanding.pop_front());
+        end
+        if (outstanding.size() == 0) break;
+      end
+      tck_cycle();
+      if (++n > 200) fail("directed case: crossing did not settle");
+    end
+  endtask
+
+  task automatic update(bit [TGT_W-1:0] target, bit run);
+    force_target = target;
+    force_run = run;
+    force_update = 1;
+    while (force_update) tck_cycle();
+    settle();
+  endtask
+
+  // A delivered RUN with req = ack = 1 (an odd toggle count since req last cleared).
+  task automatic delivered_run_odd();
+    update(TGT_CONTROL, 1);
+    if (!req_parity) update(TGT_CONTROL, 1);
+    cycles(4);  // the ack returns to the TCK side
+  endtask
+
+  task automatic pin_latency(int tlr_late, int req_late);
+    dut.u_sync_tlr.force_late = tlr_late;
+    dut.u_sync_req.force_late = req_late;
+    dut.u_sync_ack.force_late = req_late;
+  endtask
+
+  task automatic set_tck(int kind);
+    case (kind)
+      0: tck_half_ps = clk_period_ps;  // 2:1, the fastest TCK allowed
+      1: tck_half_ps = 6 * clk_period_ps;  // the flag's low gap outlasts the adopt window
+      default: tck_half_ps = 500000;  // 1 MHz
+    endcase
+  endtask
+
+  // (a) A one-TCK TLR visit, then TRST* just before the falling edge of the cycle that leaves
+  // Test-Logic-Reset, with req = ack = 1, over each pinned synchronizer latency. The old rule
+  // (clear on the flag at the rising and the falling edge) repeats the RUN at the slower TCKs with
+  // the flag's synchronizer late and req's on time.
+  task automatic test_visit_then_trst();
+    phase = "one-TCK TLR visit, TRST* before the falling edge";
+    for (int speed = 0; speed < 3; speed++)
+      for (int tlr_late = 0; tlr_late < 2; tlr_late++)
+        for (int req_late = 0; req_late < 2; req_late++)
+          for (int lead = 0; lead < 3; lead++) begin
+            set_tck(speed);
+            pin_latency(-1, -1);
+            delivered_run_odd();
+            pin_latency(tlr_late, req_late);
+            force_tlr_visit = 1;
+            tck_cycle();  // enters Test-Logic-Reset
+            trst_before_fall_ps = (lead == 0) ? 1000 : (lead == 1) ? clk_period_ps / 2 :
+                $urandom_range(100, clk_period_ps - 100);
+            tck_cycle();  // leaves it; TRST* sets the flag again before the falling edge
+            cov_visit_trst++;
+            cycles(12);
+            settle();
+            pin_latency(-1, -1);
+            update(TGT_W'($urandom_range(0, TGT_CHAINLEN)), 0);  // the path still works
+          end
+  endtask
+
+  // (b) TRST* 1 ns before a rising and before a falling TCK edge while req = ack = 1 after a
+  // delivered RUN: the RUN is not delivered again.
+  task automatic test_trst_near_edges();
+    phase = "TRST* 1 ns before a TCK edge after a delivered RUN";
+    for (int speed = 0; speed < 3; speed += 2)
+      for (int edge_kind = 0; edge_kind < 2; edge_kind++)
+        for (int late = 0; late < 4; late++) begin
+          set_tck(speed);
+          pin_latency(-1, -1);
+          delivered_run_odd();
+          pin_latency(late[0], late[1]);
+          if (edge_kind == 0) trst_before_rise_ps = 1000;
+          else trst_before_fall_ps = 1000;
+          tck_cycle();
+          cycles(10);
+          settle();
+          pin_latency(-1, -1);
+          update(TGT_CONTROL, 0);
+        end
+  endtask
+
+  // (c) clk reset pulses of 1 to 5 cycles while a status transfer is in flight (s_req != s_ack),
+  // at 2:1 and 1 MHz TCK, with config traffic: every copy a published word, every bundle once
+  // or dropped.
+  task automatic test_clk_reset_mid_status();
+    int copies_before;
+    int resets_before;
+    int n;
+    phase = "clk reset during a status transfer";
+    copies_before = 0;
+    for (int speed = 0; speed < 3; speed += 2)
+      for (int len = 1; len <= 5; len++) begin
+        set_tck(speed);
+        pin_latency(-1, -1);
+        copies_before = status_copies;
+        resets_before = cov_rst_mid_status;
+        mid_status_reset = len;
+        n = 0;
+        while (mid_status_reset != 0 || status_copies < copies_before + 2) begin
+          if (mid_status_reset != 0) copies_before = status_copies;  // count copies after it
+          if (!busy && !force_update && $urandom_range(0, 3) == 0) begin
+            force_target = TGT_W'($urandom_range(0, TGT_CHAINLEN));
+            force_run = 0;
+            force_update = 1;
+          end
+          tck_cycle();
+          if (++n > 2000) fail($sformatf("no status copy after a %0d-cycle clk reset", len));
+        end
+        force_update = 0;
+        settle();
+        if (cov_rst_mid_status != resets_before + 1) fail("clk reset mid status transfer not applied");
+      end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -673,6 +874,16 @@ module tb_alb_xing;
       set_ratio();
       repeat ($urandom_range(60, 160)) tck_cycle();
     end
+    // directed corners, then back to random traffic
+    phase = "directed";
+    episode_kind = 0;
+    directed = 1;
+    settle();
+    test_visit_then_trst();
+    test_trst_near_edges();
+    test_clk_reset_mid_status();
+    directed = 0;
+    tck_half_ps = clk_period_ps * 2;
     // quiet: no resets, no updates, everything in flight settles
     phase = "drain";
     episode_kind = 0;
@@ -695,6 +906,10 @@ module tb_alb_xing;
                      cov_rst_even));
     if (cov_exact_ratio == 0) fail("no episode at exactly 2:1");
     if (cov_runs < 5) fail("too few runs for the progress checks");
+    if (cov_visit_trst != 36 || cov_trst_rise != 8 || cov_trst_fall != 44 ||
+        cov_rst_mid_status != 10)
+      fail($sformatf("directed coverage: visit+TRST* %0d, TRST* before rise %0d, before fall %0d, clk reset mid status %0d",
+                     cov_visit_trst, cov_trst_rise, cov_trst_fall, cov_rst_mid_status));
     $display("tb_alb_xing: latency from the loading falling TCK edge to the strobe, clk cycles:");
     for (int i = 0; i < 16; i++)
       if (latency_hist[i] > 0) $display("  %0d: %0d bundles", i, latency_hist[i]);
