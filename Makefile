@@ -23,7 +23,7 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV)/bin/python -m pip install -q --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-.PHONY: all lint elab test fault formal formal-late sims demo synth clean
+.PHONY: all lint elab test fault formal sims demo synth clean
 
 all: lint elab test
 
@@ -48,7 +48,7 @@ elab-%: $(RTL)
 # ---------------------------------------------------------------- simulation binaries
 # Bound checkers: compiled into every bench; binds to units a bench lacks are ignored.
 CHECKERS := $(addprefix dv/checkers/,alb_tap_checker.sv alb_xing_checker.sv alb_seq_checker.sv \
-	alb_prpg_checker.sv alb_cmp_checker.sv alb_binds.sv)
+	alb_prpg_checker.sv alb_cmp_checker.sv alb_cover.sv alb_binds.sv)
 TB_TOP := dv/top/tb_alb_top.sv dv/top/alb_tb_chain.sv dv/top/alb_tb_icg.sv $(CHECKERS)
 TB_DEPS := $(RTL) $(wildcard dv/jtag/*.svh dv/checkers/*.sv dv/top/*.sv dv/tap/*.sv dv/xing/*.sv dv/xing/*.v)
 
@@ -159,12 +159,38 @@ sims: $(SIMS)
 
 # ---------------------------------------------------------------- test
 test: sims $(VENV)/.installed
-	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv --ignore=dv/fault
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv --ignore=dv/fault \
+	  --ignore=dv/netlist
 
 # Fault grading of the mcu fixture (minutes): kyupy coverage after 4,096 patterns, and the
 # 200 sampled faults injected into the netlist under the RTL, against kyupy's verdicts.
 fault: $(VENV)/.installed $(BUILD)/inject_mcu/Vtb_alb_inject
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/fault
+
+# ---------------------------------------------------------------- coverage
+# Line and branch coverage of rtl/ and the checkers' cover points. The same benches built with
+# --coverage-line --coverage-user (dv/cov/alb_cov.vlt keeps dv/ out), run by their pytest suites;
+# dv/cov/alb_cov.py gives each run its own coverage file, merges them and checks the figures.
+# Fixture, OpenOCD, one-chain and Icarus cases are left out for time (doc/verification.rst).
+COV_BUILD := $(BUILD)/cov
+COV_SIMS := $(COV_BUILD)/tap_mcu/Vtb_alb_tap $(COV_BUILD)/xing_mcu/Vtb_alb_xing \
+	$(COV_BUILD)/top_mcu/Vtb_alb_top $(COV_BUILD)/top_pad/Vtb_alb_top
+COV_TESTS := dv/tap/test_tap.py dv/xing/test_xing.py dv/top/test_top.py dv/top/test_chains.py
+COV_SELECT := not pad- and not _fx and not one_pass and not x4_
+
+.PHONY: coverage
+coverage: $(VENV)/.installed
+	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) VENV=$(VENV) JOBS=$(JOBS) \
+	  "SIM_FLAGS=$(SIM_FLAGS) --coverage-line --coverage-user dv/cov/alb_cov.vlt" $(COV_SIMS)
+	$(PYTHON) dv/cov/alb_cov.py --build $(COV_BUILD) --sims $(COV_SIMS) --jobs $(JOBS) \
+	  --exclusions dv/cov/exclusions.txt -- -p no:cacheprovider $(COV_TESTS) -k "$(COV_SELECT)"
+
+# ---------------------------------------------------------------- mutants
+# The planted one-line faults of dv/mutants/mutants.tsv, each applied to a copy of the tree under
+# $(BUILD)/mutants/<id> and run against its test, 4 at a time (doc/verification.rst).
+.PHONY: mutants
+mutants: $(VENV)/.installed
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --venv $(abspath $(VENV)) --jobs 4
 
 demo: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/top -s \
@@ -196,19 +222,33 @@ synth-%: $(RTL) syn/synth.tcl syn/sta.tcl syn/alb_lbist.sdc
 	@grep -E "Chip area" $(BUILD)/synth/$*.stat
 	@for corner in slow fast; do echo "$* $$corner:"; grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/$*.$$corner.sta; done
 
+# ---------------------------------------------------------------- layout (release, outside CI)
+# The stock OpenROAD flow takes pad to a routed layout in $(BUILD)/pnr; the figures are checked
+# from the flow's reports, then the routed netlist runs the Icarus checks of dv/netlist.
+PNR_WORK := $(abspath $(BUILD))/pnr
+
+.PHONY: pnr
+pnr: $(VENV)/.installed
+	@mkdir -p $(PNR_WORK)
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
+	$(PYTHON) syn/pnr/pnr_report.py --work $(PNR_WORK)
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -s -p no:cacheprovider dv/netlist
+
 # ---------------------------------------------------------------- formal (outside CI for now)
-# Unbounded proofs (abc pdr) on the pad parameters; sby fails on FAIL and on UNKNOWN.
-FORMAL_RUNS := alb_tap: alb_xing:sync alb_seq_se:d1 alb_seq_se:d2 alb_seq_se:d4 alb_seq_abort:
+# Unbounded proofs (abc pdr) on the pad parameters, one make target each, so make -j runs them
+# side by side; sby -f fails on FAIL, UNKNOWN and ERROR. The crossing runs with the real
+# synchronizer and with one whose first flop may resolve late (*_late), and
+# alb_xing:status_cover shows the status proof is not vacuous. formal-<file>[-<task>] runs one.
+SBY ?= sby
+FORMAL_RUNS := alb_xing-sync_late alb_xing-status_late alb_xing-status alb_xing-sync \
+	alb_xing-status_cover alb_tap alb_seq_se-d1 alb_seq_se-d2 alb_seq_se-d4 alb_seq_abort
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
-formal:
-	@mkdir -p $(BUILD)/formal
-	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; task=$${run#*:}; \
-	  sby -f -d $(BUILD)/formal/$$name$${task:+_$$task} formal/$$name.sby $$task || exit 1; \
-	done
+.PHONY: $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS)
 
-# The crossing proof with a synchronizer whose first flop may resolve late: fails today
-# (doc/known_issues.rst).
-formal-late:
+$(FORMAL_TARGETS): formal-%:
 	@mkdir -p $(BUILD)/formal
-	sby -f -d $(BUILD)/formal/alb_xing_sync_late formal/alb_xing.sby sync_late
+	$(SBY) -f -d $(BUILD)/formal/$(subst -,_,$*) formal/$(word 1,$(subst -, ,$*)).sby \
+	  $(word 2,$(subst -, ,$*))

@@ -61,10 +61,63 @@ x[0] nearest ``chain_si``, x[L-1] drives ``chain_so``. On its domain's gated clo
 Launch then capture gives the response F(F(load)). The model implements the same function.
 Each domain's clock is gated by a latch-based ICG model (``dv/top/alb_tb_icg.sv``).
 
-Cover points
-------------
+Coverage
+--------
 
-Listed with the tests that reach them in ``doc/design_review.rst`` and below as the suite grows.
+``make coverage`` builds the tap and xing benches (mcu) and the mcu and pad tops with
+``--coverage-line --coverage-user`` into ``build/cov`` (``dv/cov/alb_cov.vlt`` keeps dv/ out of
+the code figures), runs their pytest suites in ``JOBS`` parts through ``dv/cov/alb_cov.py``, which
+gives every simulation its own coverage file, merges them with ``verilator_coverage``
+(``build/cov/merged.dat``, annotated sources in ``build/cov/annotate``) and writes the table per
+rtl/ file to ``build/cov/coverage.txt``. Left out for time: the pad unit benches, the fixture,
+one-chain and OpenOCD builds (about 3 minutes of build each on 4 cores) and the Icarus cases;
+none of them reads a DIAG item outside the three classes, the only points the others miss.
+
+* Lines: every point Verilator 5.052 puts in rtl/ code, one per block: always body, if and else
+  arm (an empty else too), elsif, case item, ?: arm inside an always block. Continuous
+  assignments carry none.
+* Branches: the same points without the always bodies, i.e. the arms of every decision.
+* A point is hit if any configuration or instance hit it.
+* It fails under 90 % of lines or branches after exclusions, on a cover point of dv/checkers
+  never hit, on a simulation that left no coverage file (a failed or crashed run), on an unparsed
+  line, on a failing test and on an exclusion that matches nothing.
+
+Exclusions (``dv/cov/exclusions.txt``, a reason each): the case default of the full 16-state TAP
+encoding, the TAP's constant function ``max_len`` (elaboration only) and ``c_masked_x``, which
+needs a four-state X and is counted by the Icarus cases.
+
+Cover points of ``dv/checkers/alb_cover.sv``, bound into ``alb_lbist``; the other checkers add
+their own (a full pattern, an abort from CAPTURE, a STOP in DONE ignored, checkpoint and final
+compares, a full mask table, an update while busy, crossing resets in flight).
+
+========================= ==================================================== ==========================
+cover point               what                                                 reached by
+========================= ==================================================== ==========================
+c_trst_in_shift_dr        TRST* falls with the TAP in Shift-DR                 ``*_trst_shift_dr``
+c_tck_stopped_in_transfer TCK still for 4 us while a bundle is held            ``*_tck_stop``
+c_dropped_short           result DROPPED_SHORT                                 ``*_mask_short*``
+c_check_error             CHECK finds an error                                 ``mcu_bad_ckpt``
+c_zero_seed               CHECK finds ZERO_SEED                                ``*_zero_seed``
+c_access_error            CHECK finds an access flag set                       ``*_mask_short*``
+c_stuck0 .. c_short       each flush code recorded: STUCK0, STUCK1, INVERTED,  chain defect cases
+                          LONG, BAD_SEQUENCE, SHORT
+c_chain_broke_in_run      a flush code in phase post                           ``*_break_*``
+c_stop_flush_pre ..       STOP in FLUSH_PRE, LOAD, CAPTURE, SHIFT, FLUSH_POST, ``mcu_stop_*``
+c_stop_compare            COMPARE (CHECK is shorter than any JTAG update)
+c_masked_data_dropped     a masked chain's bit is 1 while the MISR steps       ``*_pass_masked``, X cases
+c_fail_at_checkpoint      FAIL at a checkpoint                                 ``mcu_fail_ckpt``
+c_fail_at_final           FAIL at the final signature                          ``mcu_fail_final``
+c_pass                    PASS                                                 every passing run
+c_capture_d0 .. d3        launch and capture pulse pair of each domain         every run with patterns
+========================= ==================================================== ==========================
+
+DROPPED_BUSY is not reachable over the pins at the specified clocks (the busy window is shorter
+than an update); the tap bench reaches it (``c_update_dr_while_busy``).
+
+Measured 2026-12-19 (rtl/ as of 04:39 UTC): lines 444 of 446 (99.6 %), branches 365 of 367
+(99.5 %), all 39 cover points; 9 min 10 s on 4 cores from no coverage build (builds 8 min, the
+168 tests 1 min). Not reached, no test yet: a DIAG checkpoint item with j >= CKPT_DEPTH and a
+DIAG item of class 3 (``alb_diag_status``, both give data 0).
 
 Top-level scenarios
 -------------------
@@ -87,6 +140,9 @@ clk_reset      rst_n pulse mid-run: outputs low one cycle later, then a passing 
 trst_shift     TRST* in Shift-DR of CONFIG: no update, TAP_RESET, then a passing run
 tck_stop       TCK stopped after the RUN update for the whole run: one RUN delivered
 mask_short     short MASK scan, RUN (LOST_WRITE) or TMS reset then RUN (TAP_RESET)
+chainlen_short the same with a short CHAINLEN scan
+chainlen_busy  CHAINLEN write landing in SHIFT: WRITE_BUSY, not applied (else the post-run
+               flush would read LONG), verdict unaffected
 noisy_tms      random TMS and TDI walk during the run, then TMS reset: run unharmed
 slow_progress  TCK at 0.5 MHz on pad: progress nondecreasing, several readings, ends at N
 ============== ===========================================================================
@@ -97,9 +153,43 @@ chain that breaks mid-run), an inverting cell, a length other than the configure
 chain's bit, a captured bit flipped at one pattern, and an X source on a pattern window (a seeded
 random stream in Verilator, ``1'bx`` in Icarus). The ``ALB_FIXTURE`` build runs the multiplier
 fixture instead of the chain models, with expected signatures from the kyupy model of its netlist.
-Six random cases come from a fixed seed in ``test_top.py``.
+Thirteen random cases come from a fixed seed in ``test_top.py``; the last seven draw unequal
+chains with matching CHAINLEN entries. A case's ``chain_cells`` and ``chain_lens`` give chains
+of other lengths and their CHAINLEN entries.
 
 Every bench compiles the bound checkers of ``dv/checkers``; their cover properties (a full
 pattern, an abort from CAPTURE, a STOP in DONE ignored, a checkpoint compare, a full mask table)
 are reached by the top cases. Targets are printed by the top cases as ``TARGET`` lines and checked
 by ``test_targets``.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests catch planted faults. ``dv/mutants/mutants.tsv`` holds 30
+one-line RTL faults, each a deliberate test bug as old text, new text, the bench and the pytest
+node that must catch it. ``dv/mutants/run_mutants.py`` first runs every listed test on an
+unmutated copy (a test that fails there makes the run fail), then, 4 at a time, copies rtl/, dv/,
+sw/, scripts/ and the Makefile to ``build/mutants/<id>``, replaces the old text (it must occur
+exactly once in its file), builds the one bench there and runs the test. A failing test (an
+assertion, a model mismatch, a bound checker or the bench's cycle watchdog) is a kill; a build
+error or a wall-clock timeout is an error. It exits non-zero on an error or on a survivor that the
+table does not waive; results go to ``build/mutants/results.tsv``. The product RTL is never
+changed.
+
+The lines were drawn once, from the tree of this release, and the table is not redrawn:
+
+.. code-block:: sh
+
+   python3 dv/mutants/run_mutants.py --pools build/draw
+   shuf -n 15 --random-source=<(yes 20261219) build/draw/control.txt
+   shuf -n 15 --random-source=<(yes 20261219) build/draw/datapath.txt
+
+Candidates are the statement lines of rtl/alb_*.v but the configuration tops: assignments and
+``if`` / ``else if`` lines, without declarations, port lists, generate conditions or
+``begin``/``end`` lines, and only lines whose text is unique in their file (the table finds a line
+by its text). Control (553 lines) is every condition line and every assignment to a state,
+counter, handshake, enable, reset or steering flag (the list is ``CONTROL_TARGETS`` in the
+runner); datapath (306 lines) is the rest: LFSR, phase shifter, MISR, mask and compare data,
+shift registers, holding registers and field packing. Each fault is an operator swap, an
+off-by-one, a wrong index or source, a dropped term, an inverted condition or a swapped branch
+target, tested in pad (every drawn line exists there).

@@ -20,6 +20,7 @@ bind alb_tap alb_tap_checker #(
     .trst_sync_n(trst_sync_n),
     .tdo_en(tdo_en),
     .tlr(tlr),
+    .tlr_next(tlr_next),
     .upd_accept(upd_accept),
     .busy(busy)
 );
@@ -53,10 +54,18 @@ bind alb_xing alb_xing_checker #(
     .wr_lost_write(wr_lost_write),
     .tap_reset(tap_reset),
     .status_word(status_word),
+    .wr_chain_len(wr_chain_len),
+    .tlr_next(tlr_next),
     .hold_target(hold_target_reg),
     .hold_lost_write(hold_lost_write_reg),
     .hold_payload(hold_payload_reg),
-    .s_req(s_req_reg)
+    .req(req_reg),
+    .s_req(s_req_reg),
+    .publish(publish),
+    .snapshot(snapshot_reg),
+    .s_req_tck_sync(s_req_tck_sync),
+    .s_ack(s_ack_reg),
+    .tlr_hold_done(tlr_hold_reg == '0)
 );
 
 bind alb_seq alb_seq_checker #(
@@ -129,6 +138,41 @@ bind alb_cmp alb_cmp_checker #(
     .mask_vec(mask_vec),
     .mask_count(u_mask.count_reg),
     .ckpt_compare(u_ckpt.ckpt_s2_cmp_reg)
+);
+
+bind alb_lbist alb_cover #(
+    .NUM_CHAINS(NUM_CHAINS),
+    .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
+    .PRPG_W(PRPG_W),
+    .MISR_W(MISR_W),
+    .NUM_DOMAINS(NUM_DOMAINS),
+    .MASK_ENTRIES(MASK_ENTRIES),
+    .CKPT_DEPTH(CKPT_DEPTH),
+    .PATTERN_W(PATTERN_W)
+) u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tck(tck),
+    .trst_n(trst_n),
+    .tlr(tlr),
+    .upd_accept(upd_accept),
+    .tap_shift_dr(u_tap.state_reg == u_tap.TAP_SHIFT_DR),
+    .tap_result(u_tap.result_reg),
+    .busy(busy),
+    .wr_control(wr_control),
+    .wr_payload(wr_payload),
+    .state(state),
+    .check_fail(check_fail),
+    .check_err(check_err),
+    .err_code(u_diag.u_status.err_code_reg),
+    .err_phase(u_diag.u_status.err_phase_reg),
+    .verdict(u_diag.u_status.verdict_reg),
+    .fail_final(fail_final),
+    .misr_step(misr_step),
+    .so_sample(so_sample),
+    .mask_vec(u_cmp.mask_vec),
+    .scan_en(scan_en),
+    .clk_en(clk_en)
 );
 
 `default_nettype wire

@@ -1,5 +1,6 @@
 // Bound checker of alb_cmp: no unknown on an unmasked scan-out bit entering the MISR, one mask
-// entry per ADD strobe, and MASK_FULL only for an ADD on a full table.
+// entry per ADD strobe, MASK_FULL only for an ADD on a full table, and final_compared (the PASS
+// condition) set only by COMPARE's final compare and cleared only by RUN.
 
 module alb_cmp_checker #(
     parameter integer NUM_CHAINS = 32,
@@ -7,7 +8,7 @@ module alb_cmp_checker #(
     parameter integer PRPG_W = 64,
     parameter integer MISR_W = 64,
     parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 16,
+    parameter integer MASK_ENTRIES = 32,
     parameter integer CKPT_DEPTH = 16,
     parameter integer PATTERN_W = 16
 ) (
@@ -79,6 +80,26 @@ module alb_cmp_checker #(
 
   a_mask_full_on_full_add :
   assert property (@(posedge clk) disable iff (!rst_n) mask_add && table_full |=> mask_full_err);
+
+  // ---------------------------------------------------------------- verdict input
+  // Upward references: the bind's port list predates final_compared, and the run state lives in
+  // alb_seq, outside alb_cmp.
+  wire final_compared = alb_cmp.final_compared;
+  wire run_start = alb_cmp.run_start;
+  wire [STATE_W-1:0] run_state = alb_lbist.state;
+
+  // A register: the edge that sets it is taken in COMPARE (a STOP on that edge shows ABORT in
+  // the cycle it rises).
+  a_final_compared_rises_in_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(final_compared) |-> ($past(run_state) == ST_COMPARE));
+
+  a_final_compared_held_until_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(final_compared) |-> $past(run_start || !rst_n));
+
+  c_final_compared :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(final_compared));
 
   // ---------------------------------------------------------------- cover points
   c_checkpoint_compare :

@@ -10,7 +10,7 @@ module tb_alb_inject;
   localparam integer PRPG_W = 64;
   localparam integer MISR_W = 64;
   localparam integer NUM_DOMAINS = 4;
-  localparam integer MASK_ENTRIES = 16;
+  localparam integer MASK_ENTRIES = 32;
   localparam integer CKPT_DEPTH = 16;
   localparam integer PATTERN_W = 16;
 

@@ -1293,6 +1293,21 @@ module tb_alb_top;
             );
         end
       end
+      // Undefined items read as 0 (spec, "JTAG registers", DIAG).
+      diag_read(8'hC0, item);
+      if (item !== {DIAG_DATA_W{1'b0}}) $fatal(1, "%0s: DIAG item 0xC0 is 0x%0h", case_name, item);
+      if (CKPT_DEPTH < 64) begin
+        index = {DIAG_CLASS_CKPT, 6'(CKPT_DEPTH)};
+        diag_read(index, item);
+        if (item !== {DIAG_DATA_W{1'b0}})
+          $fatal(1, "%0s: DIAG checkpoint %0d is 0x%0h", case_name, CKPT_DEPTH, item);
+      end
+      if (NUM_CHAINS < 64) begin
+        index = {DIAG_CLASS_CHAIN, 6'(NUM_CHAINS)};
+        diag_read(index, item);
+        if (item !== {DIAG_DATA_W{1'b0}})
+          $fatal(1, "%0s: DIAG chain %0d is 0x%0h", case_name, NUM_CHAINS, item);
+      end
     end
   endtask
 
