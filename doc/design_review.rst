@@ -1,11 +1,13 @@
 Design review
 =============
 
-Two rounds. The architecture was reviewed before any design work, with only the requirements and
-the plan to go on; the refinements this specification adds (flush pass lengths, crossing reset
+Three rounds. The architecture was reviewed before any design work, with only the requirements
+and the plan to go on; the refinements this specification adds (flush pass lengths, crossing reset
 rules, CONFIG as the run's copy, result field, run-control rules, unit timing contracts, verdict
 rule) were reviewed the same way. The rest came up while the RTL, the benches and the proofs were
-written and run. Every finding was worked through a concrete case.
+written and run. A second review of the plan, again from the requirements and the plan alone,
+worked five more cases after the first release (V1 to V5). Every finding was worked through a
+concrete case.
 
 Severity: high = data corruption, hang, a good die reported failing or the reverse, a torn or
 repeated transfer; medium = a wrong report or lost diagnosis; low = cosmetic.
@@ -25,9 +27,9 @@ X2  high TCK stopped, req = ack = 1; TRST* resets the   TLR flag set asynchronou
 X3  high TRST* in the setup window of the Update-DR     accept and target latched on the rising edge     TAP bench: TRST* swept across the half cycle
          falling edge tears the holding register load   in flops TRST* does not reset; the falling-edge  before the falling edge (``test_tap``)
                                                         load uses only those
-X4  high Short MASK scan dropped, then a TMS reset      access flags on the clk side (LOST_WRITE carried top: ``mcu_mask_full`` (17 windows);
-         clears the TCK flag; RUN runs unmasked and a   in every bundle, WRITE_BUSY, MASK_FULL,          ``mcu_mask_full`` (17 windows),                 
-         good die FAILs                                 TAP_RESET); RUN refused while any is set         ``mcu_mask_short_tms_reset``, ``pad_mask_short_tms_reset``
+X4  high Short MASK scan dropped, then a TMS reset      access flags on the clk side (LOST_WRITE carried top: ``mcu_mask_full`` (33 windows),
+         clears the TCK flag; RUN runs unmasked and a   in every bundle, WRITE_BUSY, MASK_FULL,          ``mcu_mask_short_tms_reset``,
+         good die FAILs                                 TAP_RESET); RUN refused while any is set         ``pad_mask_short_tms_reset``
 X5  med  No TRST*: after a watchdog reset the clk side  trst_n is TRST* or the power-on reset            integration notes (spec "Clocks and resets")
          ignores the path until a TLR
 X6  med  pad at 500 kHz TCK: progress changes between   two-sample rule only outside a run               top: ``pad_slow_progress``
@@ -75,8 +77,8 @@ R1  high Status path: a clk reset withdraws an s_req    s_req never changes exce
 R2  high Config path: req cleared on the TLR flag alone xing bench: 1-TCK TLR visits at slow TCK         xing bench (``test_xing``)
          after a one-TCK TLR visit falls after the clk  (req cleared only while the flag is high and
          side's adopt window: RUN delivered twice       was high at the previous rising edge)
-R3  high Only checkpoint 5 loaded, never reached (k =   PASS needs a compared expectation                top: ``mcu_unreached_ckpt`` (verdict NONE)
-         8, N = 1000): PASS on any die                  (``expect_compared``)
+R3  high Only checkpoint 5 loaded, never reached (k =   PASS needs a compared expectation; since V3,     top: ``mcu_unreached_ckpt`` (verdict NONE)
+         8, N = 1000): PASS on any die                  the final one (``final_compared``)
 R4  high LOST_WRITE carried only by the RUN bundle      alb_diag takes wr_control; CHECK samples 2       top: ``mcu_mask_short`` (ERROR ACCESS)
          (EXPECT scan cut short, then RUN): never seen, cycles after the strobe
          run gives PASS or NONE
@@ -98,8 +100,40 @@ R12 low  fail_ckpt undefined on a FINAL fail; empty     fail_ckpt 0; contradicto
 R13 high Status path at power-up: a reset-time change   TCK side holds s_ack at 0 and copies nothing in  xing bench: seeds 6, 17, 19, 22 failed before
          of s_req reached the TCK side after TLR; an    TLR and 4 edges after; s_req cleared while the   the fix; 40 seeds x 2 configurations pass
          unloaded snapshot was copied: garbage STATUS   TLR flag is seen
-R14 med  TLR flag falls at a rising edge and TRST*      not fixed yet: clear the load guard when the     proof ``formal/alb_xing.sby`` task sync_late
-         sets it again before the falling edge; req     flag falls, or take the flag's synchronous next  fails (``make formal-late``); known issue
-         resets and a late-resolving synchronizer lets  value from the TAP
+R14 med  TLR flag falls at a rising edge and TRST*      fixed by V2                                      as V2
+         sets it again before the falling edge; req
+         resets and a late-resolving synchronizer lets
          it beat the flag: a bundle repeats
+=== ==== ============================================== ================================================ =============================================
+
+Second review of the plan
+-------------------------
+
+=== ==== ============================================== ================================================ =============================================
+id  sev  failing case                                   fix                                              covered by
+=== ==== ============================================== ================================================ =============================================
+V1  high 1,000 cells on 32 chains: 8 of 32 cells, 24 of fixed: CONFIG's L is the longest chain; the new  top: ``mcu_unequal_pass``, ``_no_entries``,
+         31. L = 32 flags 24 good chains SHORT, L = 31  CHAINLEN register gives chain c its own L_c for  ``_short_30``, ``_long``, ``mcu_chainlen_*``,
+         flags 8 LONG: a good die never passes          LONG and SHORT; CONFIG clears the entries; an    ``pad_unequal_*``, ``pad_chainlen_*``, random6
+                                                        entry over L is BAD_CHAIN_LEN with its chain     to 12; ``test_ocd_unequal_chains``; model tests
+V2  high req = ack = 1 after RUN; TRST* falls 1 ns      fixed: req resets only after tlr_next            proofs ``alb_xing`` sync and sync_late (late-
+         before the edge that clocks req; req clears    (state_next == TLR, no TRST* part) was high at   resolving synchronizer); xing bench directed
+         1 ns after the flag rose; separate             two rising edges in a row; TRST* alone leaves    cases: one-TCK TLR visit then TRST* before
+         synchronizers let req_sync win: RUN strobed    req alone (ack equals it)                        the falling edge, TRST* 1 ns before either
+         twice, PASS cleared                                                                             edge; SVA on req's reset. The old rule fails
+                                                                                                         the directed case on every seed
+V3  high N = 4096, k = 8, only checkpoint 0 loaded; a   fixed: PASS only when the final expected         ``mcu_verdict_flip_after_ckpt0`` (NONE),
+         defect first seen at pattern 300: PASS. N =    signature was loaded and compared                ``mcu_verdict_ckpt0_unreached``,
+         100, k = 8, checkpoint 0 loaded, never         (``final_compared``); else FAIL on a loaded      ``mcu_verdict_ckpts_only`` (NONE),
+         reached: PASS                                  mismatch, NONE otherwise                         ``mcu_verdict_ckpts_only_fail``,
+                                                                                                         ``mcu_verdict_final_pass``; SVA
+                                                                                                         ``a_final_compared_rises_in_compare``
+V4  high s_req = 1, s_ack = 0, copy due at TCK edge T;  already handled: in clk reset alone s_req and    proofs ``alb_xing`` status and status_late
+         a clk reset clears s_req, the clk side takes   the snapshot hold and nothing is published       (rst_n free, mid-transfer included; cover
+         the old snapshot as acknowledged and rewrites  until 3 cycles after release (R1); the spec now  status_cover); xing bench: clk resets of 1 to
+         it into T: a torn STATUS                       says the snapshot holds too                      5 cycles with s_req != s_ack at 2:1 and 1 MHz
+V5  high mcu has 32 chains and 16 mask windows: an X    fixed: MASK_ENTRIES 32 on mcu; alb_lbist refuses ``mcu_x_masked_all_chains`` (two-state),
+         spread over 20 chains cannot be masked         to elaborate with fewer entries than chains      ``mcu_x4_masked_all_chains`` (Icarus), both
+                                                                                                         with an X on every chain; ``mcu_mask_full``
+                                                                                                         (33 windows)
 === ==== ============================================== ================================================ =============================================

@@ -19,14 +19,9 @@ Progress after a clk reset in mid-run           one reading may be wrong until t
                                                 affected
 A chain 16 or more cells over MAX reads STUCK0  its first 1 never arrives in pass 0 (spec
                                                 "Chain flush"); it is still an error
-TRST* within about 1 clk of the falling edge    no TCK-edge sample can tell it apart; the bundle
-after a one-TCK TLR visit                       may be delivered twice at that instant
 X check of unmasked MISR inputs in Verilator    Verilator is two-state; the bound
                                                 ``a_so_known_unmasked`` only fires in a
                                                 four-state simulator
-Crossing: TLR flag falling at a rising edge and  a bundle can repeat if the flag's synchronizer
-set again by TRST* before the falling edge      resolves late; ``make formal-late`` fails on it
-                                                (design review R14); fix not applied yet
 Four-state verdict read as two-state            the JTAG task library samples TDO into a
                                                 two-state bit, so an X in a STATUS field reads as
                                                 0; the four-state X cases check FAIL, not the

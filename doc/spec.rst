@@ -119,7 +119,7 @@ IR     register update (Update-DR)    capture (Capture-DR), LSB nearest TDO
 0x0B   CONTROL  RUN, STOP, CLEAR      result
 0x0C   STATUS   - (read only)         result, status fields, patterns done
 0x0D   DIAG     item index            result, index echo, item data
-0x0E   CHAINLEN chain, expected length  result
+0x0E   CHAINLEN chain, length         result
 0x1F   BYPASS   -                     0 (one bit); also every undefined code
 ====== ======== ===================== ===================================================
 
@@ -230,8 +230,9 @@ index [7:6]       [5:0]       data
 2 final           0           [MISR_W-1:0] final signature, [MISR_W] valid (cleared at RUN)
 ================= =========== ====================================================================
 
-The data returns through the status snapshot, so a read just after the index write can show the
-previous item: software retries until the echo matches.
+An undefined item (class 3, a checkpoint j >= CKPT_DEPTH, a chain c >= NUM_CHAINS) returns data
+0. The data returns through the status snapshot, so a read just after the index write can show
+the previous item: software retries until the echo matches.
 
 The crossing
 ------------
