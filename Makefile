@@ -236,13 +236,16 @@ pnr: $(VENV)/.installed
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -s -p no:cacheprovider dv/netlist
 
 # ---------------------------------------------------------------- formal (outside CI for now)
-# Unbounded proofs (abc pdr) on the pad parameters, one make target each, so make -j runs them
-# side by side; sby -f fails on FAIL, UNKNOWN and ERROR. The crossing runs with the real
-# synchronizer and with one whose first flop may resolve late (*_late), and
-# alb_xing:status_cover shows the status proof is not vacuous. formal-<file>[-<task>] runs one.
+# Unbounded proofs (abc pdr, k-induction) on the pad parameters, one make target each, so make -j
+# runs them side by side; sby -f fails on FAIL, UNKNOWN and ERROR. The crossing runs with the real
+# synchronizer and with one whose first flop may resolve late (*_late), its data tasks (*_data)
+# assume what the control tasks prove, and alb_xing:status_cover shows the status proof is not
+# vacuous. formal-<file>[-<task>] runs one.
 SBY ?= sby
-FORMAL_RUNS := alb_xing-sync_late alb_xing-status_late alb_xing-status alb_xing-sync \
-	alb_xing-status_cover alb_tap alb_seq_se-d1 alb_seq_se-d2 alb_seq_se-d4 alb_seq_abort
+FORMAL_RUNS := alb_xing-sync_late alb_xing-sync_late_data alb_xing-status_late \
+	alb_xing-status_late_data alb_xing-sync alb_xing-sync_data alb_xing-status \
+	alb_xing-status_data alb_xing-status_cover alb_tap alb_seq_se-d1 alb_seq_se-d2 \
+	alb_seq_se-d4 alb_seq_abort
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 .PHONY: $(FORMAL_TARGETS)

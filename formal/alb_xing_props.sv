@@ -168,6 +168,14 @@ module alb_xing_props #(
       .patterns_done({PATTERN_W{1'b0}})
   );
 
+  // Handshake and control facts are asserted by the control tasks and assumed by the data tasks
+  // (ALB_XING_DATA), which prove the data at bit_pos by k-induction on top of them.
+`ifdef ALB_XING_DATA
+  `define ALB_XING_FACT assume
+`else
+  `define ALB_XING_FACT assert
+`endif
+
 `ifndef ALB_XING_STATUS
   // ---------------------------------------------------------------- config path
   // A request is loaded on the falling edge when accept is high and the TLR flag was low at the
@@ -181,7 +189,9 @@ module alb_xing_props #(
   wire any_strobe = |strobes;
 
   reg tlr_at_rise = 1'b1;  // as the TLR flag at power-up
+  reg tck_risen = 1'b0;  // the design's TLR sample is defined from the first rising edge on
   reg pending = 1'b0;  // a loaded request not yet delivered
+  reg issued_any = 1'b0;
   reg [TGT_W-1:0] issued_target;
   reg issued_lost_write;
   reg issued_payload_bit;
@@ -191,8 +201,10 @@ module alb_xing_props #(
   always @(posedge gclk) begin
     if (tck_rise) begin
       tlr_at_rise <= tlr_reg;
+      tck_risen   <= 1'b1;
     end
     if (issue) begin
+      issued_any <= 1'b1;
       issued_target <= upd_target_reg;
       issued_lost_write <= upd_lost_write_reg;
       issued_payload_bit <= payload_in[bit_pos];
@@ -206,15 +218,34 @@ module alb_xing_props #(
 
   always @* begin
     if (rst_n_reg) begin
-      assert ((strobes & (strobes - 6'd1)) == 6'd0);
+      `ALB_XING_FACT((strobes & (strobes - 6'd1)) == 6'd0);
       if (any_strobe) begin
-        assert (pending);
-        assert (strobes == (6'd1 << issued_target));
-        assert (wr_payload[bit_pos] == issued_payload_bit);
-        assert (wr_lost_write == issued_lost_write);
+        `ALB_XING_FACT(pending);
+        `ALB_XING_FACT(strobes == (6'd1 << issued_target));
+        `ALB_XING_FACT(wr_lost_write == issued_lost_write);
       end
     end
+    // The holding register loads exactly when the harness issues, and never from a capture to
+    // the end of its strobe.
+    `ALB_XING_FACT(tck_risen ? (dut.tlr_seen_reg == tlr_at_rise) : tlr_at_rise);
+    `ALB_XING_FACT(!pending || issued_any);
+    `ALB_XING_FACT(!issued_any || tck_risen);
+    if (issue) begin
+      `ALB_XING_FACT(!(clk_rise && dut.capture) && !(rst_n_reg && any_strobe));
+    end
   end
+
+`ifdef ALB_XING_DATA
+  always @* begin
+    if (issued_any) begin
+      assert (dut.hold_payload_reg[bit_pos] == issued_payload_bit);
+    end
+    if (rst_n_reg && any_strobe) begin
+      assert (wr_payload[bit_pos] == dut.hold_payload_reg[bit_pos]);
+      assert (wr_payload[bit_pos] == issued_payload_bit);
+    end
+  end
+`endif
 
 `else
   // ---------------------------------------------------------------- status path
@@ -231,12 +262,14 @@ module alb_xing_props #(
   wire snapshot_bit = dut.snapshot_reg[bit_pos];
 
   reg published_valid = 1'b0;  // some word was published since power-up
+  reg publish_prev = 1'b0;  // a publish one step ago: the snapshot changed at this step
   reg published_bit;  // live word at the last publish
   reg snapshot_prev_bit;  // snapshot one step ago
   reg copy_known = 1'b0;  // a TLR edge has reset the copy since power-up
   reg copy_expected_bit;  // 0 after TLR, else the word of the last copy
 
   always @(posedge gclk) begin
+    publish_prev <= publish_now;
     snapshot_prev_bit <= snapshot_bit;
     if (publish_now) begin
       published_valid <= 1'b1;
@@ -250,11 +283,22 @@ module alb_xing_props #(
     end
   end
 
+  // A copy edge comes after some publish, and a clk period or more after the last one.
+  always @* begin
+    if (copy_now) begin
+      `ALB_XING_FACT(published_valid);
+      `ALB_XING_FACT(!publish_prev);
+    end
+  end
+
+`ifdef ALB_XING_DATA
   // Snapshot changes land on clk edges two steps apart: equal to the previous step's value means
   // unchanged for at least one clk period before this edge.
   always @* begin
+    if (published_valid) begin
+      assert (snapshot_bit == published_bit);
+    end
     if (copy_now) begin
-      assert (published_valid);
       assert (snapshot_bit == snapshot_prev_bit);
       assert (snapshot_bit == published_bit);
     end
@@ -262,6 +306,7 @@ module alb_xing_props #(
       assert (tck_status_word[bit_pos] == copy_expected_bit);
     end
   end
+`endif
 
   // Not vacuous: a copy after a clk reset that came while a transfer was in flight.
   reg reset_mid_transfer = 1'b0;
