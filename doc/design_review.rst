@@ -117,11 +117,12 @@ V1  high 1,000 cells on 32 chains: 8 of 32 cells, 24 of fixed: CONFIG's L is the
          flags 8 LONG: a good die never passes          LONG and SHORT; CONFIG clears the entries; an    ``pad_unequal_*``, ``pad_chainlen_*``, random6
                                                         entry over L is BAD_CHAIN_LEN with its chain     to 12; ``test_ocd_unequal_chains``; model tests
 V2  high req = ack = 1 after RUN; TRST* falls 1 ns      fixed: req resets only after tlr_next            proofs ``alb_xing`` sync and sync_late (late-
-         before the edge that clocks req; req clears    (state_next == TLR, no TRST* part) was high at   resolving synchronizer); xing bench directed
-         1 ns after the flag rose; separate             two rising edges in a row; TRST* alone leaves    cases: one-TCK TLR visit then TRST* before
-         synchronizers let req_sync win: RUN strobed    req alone (ack equals it)                        the falling edge, TRST* 1 ns before either
-         twice, PASS cleared                                                                             edge; SVA on req's reset. The old rule fails
-                                                                                                         the directed case on every seed
+         before the edge that clocks req; req clears    (state_next == TLR, no TRST* part) was high at   resolving synchronizer; they pass with one
+         1 ns after the flag rose; separate             two rising edges in a row; TRST* alone leaves    sample too, the second is margin); xing bench
+         synchronizers let req_sync win: RUN strobed    req alone (ack equals it)                        directed cases: one-TCK TLR visit then TRST*
+         twice, PASS cleared                                                                             before the falling edge, TRST* 1 ns before
+                                                                                                         either edge; SVA on req's reset. The old rule
+                                                                                                         fails the directed case on every seed
 V3  high N = 4096, k = 8, only checkpoint 0 loaded; a   fixed: PASS only when the final expected         ``mcu_verdict_flip_after_ckpt0`` (NONE),
          defect first seen at pattern 300: PASS. N =    signature was loaded and compared                ``mcu_verdict_ckpt0_unreached``,
          100, k = 8, checkpoint 0 loaded, never         (``final_compared``); else FAIL on a loaded      ``mcu_verdict_ckpts_only`` (NONE),
@@ -130,8 +131,10 @@ V3  high N = 4096, k = 8, only checkpoint 0 loaded; a   fixed: PASS only when th
                                                                                                          ``a_final_compared_rises_in_compare``
 V4  high s_req = 1, s_ack = 0, copy due at TCK edge T;  already handled: in clk reset alone s_req and    proofs ``alb_xing`` status and status_late
          a clk reset clears s_req, the clk side takes   the snapshot hold and nothing is published       (rst_n free, mid-transfer included; cover
-         the old snapshot as acknowledged and rewrites  until 3 cycles after release (R1); the spec now  status_cover); xing bench: clk resets of 1 to
-         it into T: a torn STATUS                       says the snapshot holds too                      5 cycles with s_req != s_ack at 2:1 and 1 MHz
+         the old snapshot as acknowledged and rewrites  until 3 cycles after release (R1); the spec now  status_cover; they pass without the 3-cycle
+         it into T: a torn STATUS                       says the snapshot holds too                      hold-off too, which is margin); xing bench:
+                                                                                                         clk resets of 1 to 5 cycles with s_req !=
+                                                                                                         s_ack at 2:1 and 1 MHz
 V5  high mcu has 32 chains and 16 mask windows: an X    fixed: MASK_ENTRIES 32 on mcu; alb_lbist refuses ``mcu_x_masked_all_chains`` (two-state),
          spread over 20 chains cannot be masked         to elaborate with fewer entries than chains      ``mcu_x4_masked_all_chains`` (Icarus), both
                                                                                                          with an X on every chain; ``mcu_mask_full``

@@ -64,7 +64,8 @@ clk                 in    clk  system clock, 50 MHz
 rst_n               in    clk  synchronous reset, active low
 tck, tms, tdi       in    tck  JTAG
 trst_n              in    -    TRST*, or the chip's power-on reset where there is no pin
-tdo, tdo_en         out   tck  TDO and its output enable, both change on the falling edge
+tdo, tdo_en         out   tck  TDO and its output enable, both change on the falling edge; TDO is 0
+                               while tdo_en is low (from the first falling edge)
 scan_en             out   clk  scan enable to every chain's cells (registered)
 clk_en[D]           out   clk  per-domain clock enables for the chip's clock gates (registered)
 chain_si[C]         out   clk  scan-in of each chain (falling-edge lock-up flop)
@@ -77,7 +78,9 @@ Clocks and resets
 
 * ``clk`` 50 MHz and ``tck`` 20 MHz, asynchronous. The design requires f_tck <= f_clk / 2.
 * ``rst_n`` is synchronous to ``clk`` and resets every clk-domain control flop. One cycle after it
-  is sampled low, every output to the chip is low.
+  is sampled low, every output to the chip is low. After it, CONFIG holds 0 (a RUN without a
+  CONFIG ends in ERROR ZERO_PATTERNS), every STATUS field is 0 (IDLE, NONE) except the access
+  flags a TLR sets, and the DIAG items read 0 with their valid bits 0.
 * ``trst_n`` asserts asynchronously and is released through a two-flop synchronizer on ``tck``
   (``alb_rst_sync``). It resets only the TAP state machine, the IR, the TLR flag and the TDO enable.
   Everything else in the TCK domain resets synchronously while the state machine is in
@@ -445,8 +448,8 @@ code error          cause
   recorded wins until RUN, CLEAR or clk reset.
 * Access flags (clk side, sticky): LOST_WRITE (carried in a bundle), WRITE_BUSY (write during a
   run), MASK_FULL (ADD on a full table), TAP_RESET (TLR seen). An applied CONFIG clears them all,
-  with the mask table, every expected entry and every CHAINLEN entry; nothing else clears them. RUN with any set ends
-  in ERROR ACCESS.
+  with the mask table, every expected entry and every CHAINLEN entry; nothing else but a clk
+  reset clears them. RUN with any set ends in ERROR ACCESS.
 * With ERROR the failing checkpoint, window and fail_final fields still show what the compare
   found (a chain that broke in the run usually also mismatches).
 * Verdict at DONE: ERROR if an error code is set; else FAIL if a loaded expectation (checkpoint

@@ -27,7 +27,8 @@ It generates no clock: the chip's clock gates take its enables.
 ## Features
 
 - 1149.1 TAP: 16-state FSM, TRST* with synchronized release, 5-bit IR (IDCODE, BYPASS for every
-  undefined code, private CONFIG, MASK, EXPECT, CONTROL, STATUS, DIAG), TDO on the falling edge,
+  undefined code, private CONFIG, MASK, EXPECT, CHAINLEN, CONTROL, STATUS, DIAG), TDO on the
+  falling edge,
   scan-length rule safe on a daisy chain, a result field in every private register.
 - Crossing: configuration as a held bundle under a toggle handshake with adoption windows for TAP
   and clk resets; status as a held snapshot; progress as a Gray counter.
@@ -36,13 +37,15 @@ It generates no clock: the chip's clock gates take its enables.
 - Sequencer: shift divider 1..16, SE settle 1..4 cycles on both sides of capture, launch and
   capture per domain one cycle apart, domains in turn, pattern period exactly L x q + 2s + 2D,
   STOP and clk reset abort.
-- Compactor: 16 (mcu) or 4 (pad) X-mask windows compared in parallel, spatial XOR into the MISR,
-  checkpoints every 2^k patterns, expected checkpoints and final, failing window.
+- Compactor: 32 (mcu) or 4 (pad) X-mask windows, at least one per chain, compared in parallel,
+  spatial XOR into the MISR, checkpoints every 2^k patterns, expected checkpoints and final,
+  failing window; PASS only on a compared final signature.
 - Chain integrity: flush before and after the patterns; STUCK0, STUCK1, INVERTED, LONG,
-  BAD_SEQUENCE and SHORT per chain with measured lengths; configuration checks and sticky access
+  BAD_SEQUENCE and SHORT per chain with measured lengths, judged against each chain's own length
+  (chains may differ; CHAINLEN sets the shorter ones); configuration checks and sticky access
   flags.
-- OpenOCD Tcl layer `sw/alb_lbist.tcl` (`lbist_config`, `lbist_mask`, `lbist_expect`, `lbist_run`,
-  `lbist_status`, `lbist_stop`, `lbist_diag`) and C register header `sw/alb_lbist_regs.h`; tested
+- OpenOCD Tcl layer `sw/alb_lbist.tcl` (`lbist_config`, `lbist_chain_len`, `lbist_mask`,
+  `lbist_expect`, `lbist_run`, `lbist_status`, `lbist_stop`, `lbist_diag`) and C register header `sw/alb_lbist_regs.h`; tested
   from OpenOCD over remote_bitbang against the mcu top with chain models and with the 16x16
   multiplier fixture (`dv/ocd`).
 - Verification: unit benches for the TAP and the crossing, top-level cases on both
