@@ -64,8 +64,8 @@ clk                 in    clk  system clock, 50 MHz
 rst_n               in    clk  synchronous reset, active low
 tck, tms, tdi       in    tck  JTAG
 trst_n              in    -    TRST*, or the chip's power-on reset where there is no pin
-tdo, tdo_en         out   tck  TDO and its output enable, both change on the falling edge; TDO is 0
-                               while tdo_en is low (from the first falling edge)
+tdo, tdo_en         out   tck  TDO and its output enable, both change on the falling edge; TDO goes to
+                               0 at each falling edge outside Shift-DR and Shift-IR
 scan_en             out   clk  scan enable to every chain's cells (registered)
 clk_en[D]           out   clk  per-domain clock enables for the chip's clock gates (registered)
 chain_si[C]         out   clk  scan-in of each chain (falling-edge lock-up flop)
@@ -99,10 +99,11 @@ Integration
   the enable while the clock is low).
 * ``chain_si`` is launched on the falling edge and ``chain_so`` sampled on the falling edge before
   the shift edge: half a clk cycle of hold margin against the clock gate's insertion delay.
-* SDC: ``clk`` and ``tck`` asynchronous (``set_clock_groups -asynchronous``); the config holding
-  register to its clk-side capture register, the status snapshot to its TCK-side copy, and the
-  Gray progress register to its synchronizers are bounded with ``set_max_delay -datapath_only``
-  of one destination period. ``syn/alb_lbist.sdc`` carries these.
+* SDC: ``clk`` and ``tck`` are asynchronous, but every path between them is a held bundle, a Gray
+  code or a synchronizer input, so instead of a clock group (which would drop the bounds) each
+  direction is bounded with ``set_max_delay -ignore_clock_latency`` of one destination period.
+  ``syn/alb_lbist.sdc`` carries these; TRST* is a false path (asynchronous assert, synchronized
+  release).
 * Chains may differ in length, as scan insertion leaves them. CONFIG's chain length L is the
   longest chain and sets the shifts of every load; CHAINLEN gives each shorter chain its own
   length L_c for the flush checks. A chain without an entry has L_c = L.

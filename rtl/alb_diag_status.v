@@ -286,7 +286,8 @@ module alb_diag_status #(
   assign item_chain = item_num[CHAIN_IDX_W-1:0];
   assign chain_item[DITEM_LEN_LSB+:MEAS_LEN_W] = chain_len_vec[item_chain*MEAS_LEN_W+:MEAS_LEN_W];
   assign chain_item[DITEM_CODE_LSB+:ERR_W] = chain_code_vec[item_chain*ERR_W+:ERR_W];
-  assign ckpt_item = {diag_ckpt_valid, diag_ckpt_sig};
+  // The observed store is not reset: an entry this run has not written reads 0.
+  assign ckpt_item = {diag_ckpt_valid, diag_ckpt_sig & {MISR_W{diag_ckpt_valid}}};
   assign final_item = {final_valid, final_sig};
 
   always @* begin
