@@ -23,9 +23,17 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV)/bin/python -m pip install -q --disable-pip-version-check -r dv/requirements.txt
 	touch $@
 
-.PHONY: all lint elab test fault formal sims demo synth clean
+.PHONY: all check lint elab test fault formal sims demo synth clean
 
 all: lint elab test
+
+# What CI runs (.ci/run): the quick checks, then the proofs, fault grading, coverage and mutants.
+check:
+	$(MAKE) -j4 lint elab test
+	$(MAKE) -j4 formal
+	$(MAKE) fault
+	$(MAKE) coverage
+	$(MAKE) mutants
 
 # ---------------------------------------------------------------- lint
 lint: $(addprefix lint-,$(CONFIGS))
@@ -187,10 +195,14 @@ coverage: $(VENV)/.installed
 
 # ---------------------------------------------------------------- mutants
 # The planted one-line faults of dv/mutants/mutants.tsv, each applied to a copy of the tree under
-# $(BUILD)/mutants/<id> and run against its test, 4 at a time (doc/verification.rst).
+# $(BUILD)/mutants/<id> and run against its test, 4 at a time (doc/verification.rst). Mutant
+# benches keep SIM_FLAGS but compile their C++ at MUTANT_CXX_OPT; the unmutated baseline reuses
+# the benches of $(BUILD) that are up to date.
+MUTANT_CXX_OPT ?= -O0
 .PHONY: mutants
 mutants: $(VENV)/.installed
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --venv $(abspath $(VENV)) --jobs 4
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --venv $(abspath $(VENV)) --jobs 4 \
+	  --reuse $(abspath $(BUILD)) --cxx-opt="$(MUTANT_CXX_OPT)"
 
 demo: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/top -s \

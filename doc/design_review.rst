@@ -44,7 +44,7 @@ S3  med  pad with a 64-bit seed field: 0x1_00000000     seed and polynomial fiel
          loads 0 and runs all-zero patterns                                                              seed (``test_tcl_fields``)
 S4  med  pad cannot hold the 16x16 fixture              8x8 instance, 189 cells in 4 x 64                top: ``pad_fx``
 S5  low  lock-up stage resamples the LFSR after an      lock-up stage reset and forced low outside       ``a_si_zero_when_disabled``, ``a_si_zero_in_reset``;
-         abort; X after reset                           FLUSH, LOAD and SHIFT                            netlist start from X not yet run
+         abort; X after reset                           FLUSH, LOAD and SHIFT                            routed pad netlist from X (``make pnr``)
 C1  high Scan-mux pin faults predicted PASS by a        verdict "not PASS" counts; the prediction        ``dv/fault/test_fault_coverage.py``,
          capture-only model but caught by the flush     simulates the flush in shift mode                ``dv/fault/test_fault_injection.py``
 C2  high Sticky flags cleared before CHECK              as X4 and S2                                     as X4 and S2

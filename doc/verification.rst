@@ -168,9 +168,14 @@ Mutants
 ``make mutants`` checks that the tests catch planted faults. ``dv/mutants/mutants.tsv`` holds 30
 one-line RTL faults, each a deliberate test bug as old text, new text, the bench and the pytest
 node that must catch it. ``dv/mutants/run_mutants.py`` first runs every listed test on an
-unmutated copy (a test that fails there makes the run fail), then, 4 at a time, copies rtl/, dv/,
-sw/, scripts/ and the Makefile to ``build/mutants/<id>``, replaces the old text (it must occur
-exactly once in its file), builds the one bench there and runs the test. A failing test (an
+unmutated copy (a test that fails there makes the run fail), 4 at a time, on the benches of
+``BUILD`` that ``make -q`` finds up to date and on benches built once in the copy for the rest;
+then, 4 at a time, copies rtl/, dv/, sw/, scripts/ and the Makefile to ``build/mutants/<id>``,
+replaces the old text (it must occur exactly once in its file), builds the one bench there and
+runs the test. Benches built by the runner take the Makefile's ``SIM_FLAGS`` (the same Verilator
+options, so the same design) with the generated C++ compiled at ``MUTANT_CXX_OPT`` (``-O0``)
+instead of Verilator's ``-Os``: a pad top bench at one job builds in 66 s instead of 216 s (186 s
+at ``-O1``), and the tests it runs take seconds either way. A failing test (an
 assertion, a model mismatch, a bound checker or the bench's cycle watchdog) is a kill; a build
 error or a wall-clock timeout is an error. It exits non-zero on an error or on a survivor that the
 table does not waive; results go to ``build/mutants/results.tsv``. The product RTL is never
@@ -193,3 +198,26 @@ runner); datapath (306 lines) is the rest: LFSR, phase shifter, MISR, mask and c
 shift registers, holding registers and field packing. Each fault is an operator swap, an
 off-by-one, a wrong index or source, a dropped term, an inverted condition or a swapped branch
 target, tested in pad (every drawn line exists there).
+
+Last run, ``make mutants BUILD=<folder>`` (4 at a time, on a shared 8-core machine, rtl/ as of
+2026-12-19 06:10 UTC): 11 min 36 s, of which 2 min 7 s for the baseline (two of its three benches
+reused, the tap bench rebuilt); 28 of 30 killed, 2 waived, 0 survived, 0 errors; pad_pass alone
+killed 8. Each mutant takes 37 s to 126 s, build and test.
+
+===== ========================================= ===========================================
+id    survivor                                  status
+===== ========================================= ===========================================
+m05   flush lead-in one cycle shorter           waived: within the spec (reason in the table)
+m19   CONFIG chain length reset to all ones     waived: not observable at the pins
+===== ========================================= ===========================================
+
+The five survivors of the first run (m18, m20, m23, m25, m29) are killed by checks of the values
+"Clocks and resets" and "Ports" in the specification state. Every top case reads every STATUS
+field and the DIAG final, first and last checkpoint and chain items after the power-up reset, and
+``clk_reset`` does so again after its clk reset, followed by a RUN without CONFIG (ERROR
+ZERO_PATTERNS); ``pad_no_config`` makes that RUN straight after power-up (m18). The tap bench
+checks TDO 1 ns after every falling edge while ``tdo_en`` is low (m25).
+
+``pad_reset_ckpt_data`` also checks the checkpoint items' data after a reset and fails on this
+release: the observed-checkpoint store is an ``alb_ram`` without reset and DIAG returns its word
+beside valid 0 (known issues). The other cases check only those items' valid bit.

@@ -118,18 +118,36 @@ def run(cmd, cwd, log, timeout, env=None):
             return None
 
 
-def build_and_test(dest, row, args, make_jobs=1):
-    """Returns (outcome, detail): outcome passed, failed or error."""
-    log = dest / "mutant.log"
-    build = dest / "build"
+def sim_flags(dest, jobs, cxx_opt):
+    """The copy's own Makefile SIM_FLAGS (the same Verilator flags, so the same design), with the
+    C++ of the generated model compiled at cxx_opt: most of a bench build is gcc at -Os."""
+    flags = subprocess.run(
+        ["make", "-s", "--no-print-directory", f"JOBS={jobs}", "--eval",
+         "print-sim-flags: ; @echo $(SIM_FLAGS)", "print-sim-flags"],
+        cwd=dest, capture_output=True, text=True, check=True).stdout.strip()
+    if cxx_opt:
+        flags += "".join(f" -MAKEFLAGS {var}={cxx_opt}"
+                         for var in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
+    return flags
+
+
+def build(dest, benches, args, make_jobs):
+    """Builds the benches in dest/build; returns None or the error."""
+    flags = sim_flags(dest, make_jobs, args.cxx_opt)
     code = run(["make", "--no-print-directory", "BUILD=build", f"VENV={args.venv}",
-                f"JOBS={make_jobs}",
-                f"build/{row['bench']}"], dest, log, BUILD_TIMEOUT_S)
+                f"JOBS={make_jobs}", f"SIM_FLAGS={flags}"] + [f"build/{b}" for b in benches],
+               dest, dest / "mutant.log", BUILD_TIMEOUT_S)
     if code != 0:
-        return "error", "build " + ("timed out" if code is None else "failed")
-    env = dict(os.environ, ALB_BUILD=str(build))
+        return "build " + ("timed out" if code is None else "failed")
+    return None
+
+
+def test(dest, row, args, build_dir, log):
+    """Returns (outcome, detail): outcome passed, failed or error."""
+    env = dict(os.environ, ALB_BUILD=str(build_dir))
+    basetemp = dest / ("pytest_" + re.sub(r"\W+", "_", row["test"]))  # own tmp per process
     code = run([f"{args.venv}/bin/python", "-m", "pytest", "-q", "-p", "no:cacheprovider",
-                row["test"]], dest, log, TEST_TIMEOUT_S, env)
+                f"--basetemp={basetemp}", row["test"]], dest, log, TEST_TIMEOUT_S, env)
     output = log.read_text()
     if code is None or "TimeoutExpired" in output:
         return "error", "test timed out"
@@ -141,16 +159,41 @@ def build_and_test(dest, row, args, make_jobs=1):
     return "failed", (found[0] if found else "test failed")[:160]
 
 
+def up_to_date(build_dir, bench, args):
+    """True if make finds build_dir's bench current with the tree (make -q)."""
+    if not build_dir or not (build_dir / bench).is_file():
+        return False
+    return subprocess.run(
+        ["make", "-q", "--no-print-directory", f"BUILD={build_dir}", f"VENV={args.venv}",
+         str(build_dir / bench)], cwd=REPO, capture_output=True).returncode == 0
+
+
 def baseline(tests, args):
-    """Each row's test must pass on the unmutated tree, or a kill proves nothing."""
+    """Each row's test must pass on the unmutated tree, or a kill proves nothing. Benches that the
+    main build holds up to date are reused; the rest are built once in a copy."""
     dest = args.build / "base"
     make_copy(dest)
+    benches = sorted({bench for bench, _ in tests})
+    where = {b: args.reuse if up_to_date(args.reuse, b, args) else dest / "build" for b in benches}
+    missing = [b for b in benches if where[b] != args.reuse]
+    print(f"base  reused {len(benches) - len(missing)} benches, building {len(missing)}",
+          flush=True)
+    error = build(dest, missing, args, args.jobs) if missing else None
+    if error:
+        print(f"base  error   {error}", flush=True)
+        return [test for _, test in tests]
+
+    def one(index_test):
+        index, (bench, test_id) = index_test
+        log = dest / f"test{index}.log"
+        return test_id, test(dest, {"test": test_id}, args, where[bench], log)
+
     bad = []
-    for bench, test in sorted(tests):
-        outcome, detail = build_and_test(dest, {"bench": bench, "test": test}, args, args.jobs)
-        print(f"base  {outcome:7} {test} {detail}", flush=True)
-        if outcome != "passed":
-            bad.append(test)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test_id, (outcome, detail) in pool.map(one, enumerate(sorted(tests))):
+            print(f"base  {outcome:7} {test_id} {detail}", flush=True)
+            if outcome != "passed":
+                bad.append(test_id)
     return bad
 
 
@@ -161,7 +204,10 @@ def mutant(row, args):
         make_copy(dest, row)
     except RuntimeError as err:
         return row, "error", str(err), 0
-    outcome, detail = build_and_test(dest, row, args)
+    error = build(dest, [row["bench"]], args, 1)
+    if error:
+        return row, "error", error, time.time() - start
+    outcome, detail = test(dest, row, args, dest / "build", dest / "mutant.log")
     status = {"failed": "killed", "passed": "survived"}.get(outcome, "error")
     return row, status, detail, time.time() - start
 
@@ -174,6 +220,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", nargs="*", help="run these ids only")
     parser.add_argument("--no-baseline", action="store_true")
+    parser.add_argument("--reuse", type=Path,
+                        help="main build folder whose up-to-date benches the baseline runs")
+    parser.add_argument("--cxx-opt", default="-O0",
+                        help="gcc optimization of the bench's C++ ('' for Verilator's default)")
     parser.add_argument("--pools", type=Path, help="write the draw's pools to this folder, exit")
     args = parser.parse_args()
     if args.pools:
@@ -181,9 +231,11 @@ def main():
         return 0
     args.build = args.build.resolve()
     args.venv = str(Path(args.venv).resolve())
+    args.reuse = args.reuse.resolve() if args.reuse else None
     rows = [r for r in read_table(args.table) if not args.only or r["id"] in args.only]
     start = time.time()
     broken = [] if args.no_baseline else baseline({(r["bench"], r["test"]) for r in rows}, args)
+    print(f"baseline: {time.time() - start:.0f} s", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, status, detail, seconds in pool.map(lambda r: mutant(r, args), rows):

@@ -386,6 +386,18 @@ module tb_alb_tap;
   always @(upd_accept or upd_target)
     if (checks_on && $realtime != last_rise) fail("upd_* changed away from a rising TCK edge");
 
+  // TDO is 0 while tdo_en is low, from the first falling edge ("Ports"). A TRST* that falls
+  // between the edge and the check drops tdo_en at once and leaves TDO to the next edge.
+  realtime last_trst_fall = -1.0;
+  always @(negedge trst_n) last_trst_fall = $realtime;
+  always @(negedge tck) begin : tdo_idle_check
+    realtime edge_time;
+    edge_time = $realtime;
+    #1;
+    if (tdo_en === 1'b0 && tdo !== 1'b0 && last_trst_fall < edge_time)
+      fail($sformatf("TDO=%b while tdo_en is low, 1 ns after a falling edge", tdo));
+  end
+
   // ---------------------------------------------------------------- inputs the crossing would drive
   bit busy_random = 0;
 

@@ -262,6 +262,7 @@ module tb_alb_top;
   integer min_progress_values;  // distinct intermediate progress readings required
   integer busy_chain;  // chainlen_busy: the entry written during the run
   integer busy_len;
+  integer reset_ckpt_data;  // also check the checkpoint items' data after a reset, not only valid
   reg [63:0] expect2_final_sig;  // run_again: final expectation of the second run
   integer exp2_verdict;
   integer exp2_fail_final;
@@ -340,6 +341,7 @@ module tb_alb_top;
       min_progress_values = 0;
       busy_chain = 0;
       busy_len = 0;
+      reset_ckpt_data = 0;
       expect2_final_sig = 64'd0;
       exp2_verdict = -1;
       exp2_fail_final = 0;
@@ -441,6 +443,7 @@ module tb_alb_top;
           else if (key == "min_progress_values") min_progress_values = a;
           else if (key == "busy_chain") busy_chain = a;
           else if (key == "busy_len") busy_len = a;
+          else if (key == "reset_ckpt_data") reset_ckpt_data = a;
           else if (key == "exp2_verdict") exp2_verdict = a;
           else if (key == "exp2_fail_final") exp2_fail_final = a;
           else if (key == "exp2_fail_ckpt") exp2_fail_ckpt = a;
@@ -1376,6 +1379,65 @@ module tb_alb_top;
     end
   endtask
 
+  // After a reset every STATUS field is 0 (IDLE, NONE) but the access flags a TLR sets, and the
+  // DIAG items read 0 with their valid bits 0 ("Clocks and resets"). First, last and final items.
+  task automatic check_reset_state(input [8*16-1:0] when, input [63:0] access);
+    reg [DIAG_DATA_W-1:0] item;
+    reg [7:0] index;
+    integer i;
+    begin
+      read_status;
+      wait_status({when, " state"}, F_STATE, STATE_W, ST_IDLE);
+      wait_status({when, " access"}, F_ACCESS, ACC_W, access);
+      wait_status({when, " progress"}, F_PROGRESS, PATTERN_W, 0);
+      check_value({when, " verdict"}, status_field(F_VERDICT, VERDICT_W), VERDICT_NONE);
+      check_value({when, " err_code"}, status_field(F_ERR_CODE, ERR_W), ERR_NONE);
+      check_value({when, " err_chain"}, status_field(F_ERR_CHAIN, CHAIN_IDX_W), 0);
+      check_value({when, " err_phase"}, status_field(F_ERR_PHASE, 1), 0);
+      check_value({when, " fail_final"}, status_field(F_FAIL_FINAL, 1), 0);
+      check_value({when, " fail_ckpt"}, status_field(F_FAIL_CKPT, CKPT_IDX_W), 0);
+      check_value({when, " win_first"}, status_field(F_WIN_FIRST, PATTERN_W), 0);
+      check_value({when, " win_last"}, status_field(F_WIN_LAST, PATTERN_W), 0);
+      diag_read({DIAG_CLASS_FINAL, 6'd0}, item);
+      if (item !== {DIAG_DATA_W{1'b0}})
+        $fatal(1, "%0s: DIAG final item 0x%0h %0s, expected 0", case_name, item, when);
+      for (i = 0; i < 2; i = i + 1) begin
+        index = {DIAG_CLASS_CKPT, 6'(i * (CKPT_DEPTH - 1))};
+        diag_read(index, item);
+        if (item[DITEM_VALID_BIT] !== 1'b0 ||
+            (reset_ckpt_data != 0 && item !== {DIAG_DATA_W{1'b0}}))
+          $fatal(1, "%0s: DIAG item 0x%0h is 0x%0h %0s, expected 0", case_name, index, item, when);
+        index = {DIAG_CLASS_CHAIN, 6'(i * (NUM_CHAINS - 1))};
+        diag_read(index, item);
+        if (item !== {DIAG_DATA_W{1'b0}})
+          $fatal(1, "%0s: DIAG item 0x%0h is 0x%0h %0s, expected 0", case_name, index, item, when);
+      end
+    end
+  endtask
+
+  // RUN with no CONFIG since the reset: CONFIG holds 0, so CHECK ends in ERROR ZERO_PATTERNS and
+  // no pulse is issued.
+  task automatic run_without_config(input [8*16-1:0] when, input [63:0] access);
+    integer start_cycle;
+    begin
+      start_cycle = clk_cycles;
+      start_run(RES_OK);
+      poll_state(ST_DONE, start_cycle);
+      read_status;
+      check_value({when, " verdict"}, status_field(F_VERDICT, VERDICT_W), VERDICT_ERROR);
+      check_value({when, " err_code"}, status_field(F_ERR_CODE, ERR_W), ERR_ZERO_PATTERNS);
+      check_value({when, " err_chain"}, status_field(F_ERR_CHAIN, CHAIN_IDX_W), 0);
+      check_value({when, " err_phase"}, status_field(F_ERR_PHASE, 1), 0);
+      check_value({when, " fail_final"}, status_field(F_FAIL_FINAL, 1), 0);
+      check_value({when, " win_last"}, status_field(F_WIN_LAST, PATTERN_W), 0);
+      check_value({when, " access"}, status_field(F_ACCESS, ACC_W), access);
+      check_value({when, " progress"}, status_field(F_PROGRESS, PATTERN_W), 0);
+      check_count("pulses of a run without CONFIG", shift_pulses[0] + capture_pulses[0], 0);
+      check_count("lbist_active cycles without CONFIG", active_cycles, 0);
+      check_count("RUN strobes without CONFIG", run_strobes, 1);
+    end
+  endtask
+
   // ---------------------------------------------------------------- scenarios
   // stop: a reference run measures when the target state comes after the RUN strobe and how long
   // the parked CONTROL update takes to reach alb_seq; the second run (RUN in DONE) gets a STOP
@@ -1495,10 +1557,8 @@ module tb_alb_top;
         $fatal(1, "%0s: outputs not low after reset", case_name);
       for (i = 0; i < NUM_DOMAINS; i = i + 1)
       check_count("gated clock edges after reset", gclk_edges[i], gclk_at_reset[i]);
-      read_status;
-      wait_status("state after clk reset", F_STATE, STATE_W, ST_IDLE);
-      check_value("verdict after clk reset", status_field(F_VERDICT, VERDICT_W), VERDICT_NONE);
-      check_value("err_code after clk reset", status_field(F_ERR_CODE, ERR_W), ERR_NONE);
+      check_reset_state("after clk reset", 0);  // no TLR: no access flag
+      run_without_config("after clk reset", 0);
       setup_run(RES_OK);
       run_and_check;
     end
@@ -1695,11 +1755,8 @@ module tb_alb_top;
 
     read_status;
     check_value("initial result", status_field(F_RESULT, RESULT_W), RES_OK);
-    check_value("initial state", status_field(F_STATE, STATE_W), ST_IDLE);
-    check_value("initial verdict", status_field(F_VERDICT, VERDICT_W), VERDICT_NONE);
-    check_value("initial err_code", status_field(F_ERR_CODE, ERR_W), ERR_NONE);
     // the TMS reset was seen by the clk side
-    wait_status("initial access", F_ACCESS, ACC_W, 64'd1 << ACC_TAP_RESET);
+    check_reset_state("at power-up", 64'd1 << ACC_TAP_RESET);
 
     if (scenario == "run" || scenario == "slow_progress") begin
       setup_run(RES_OK);
@@ -1719,6 +1776,10 @@ module tb_alb_top;
             progress_values,
             last_progress
         );
+    end else if (scenario == "no_config") begin
+      run_without_config("at power-up", 64'd1 << ACC_TAP_RESET);
+      setup_run(RES_OK);
+      run_and_check;
     end else if (scenario == "stop") begin
       scenario_stop;
     end else if (scenario == "stop_done") begin

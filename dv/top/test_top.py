@@ -31,7 +31,7 @@ FIRST_MASK_DRAW = {"mcu": 16, "pad": 4}
 # Case keys passed to the bench unchanged: the scenario and its timing parameters.
 SCENARIO_KEYS = ("scenario", "stop_occurrence", "reset_delay", "reset_cycles", "tck_half_ns",
                  "tck_stop_ns", "walk_len", "walk_seed", "cut_bits", "tms_reset",
-                 "min_progress_values", "busy_chain", "busy_len")
+                 "min_progress_values", "busy_chain", "busy_len", "reset_ckpt_data")
 STATE_CODES = {name[3:]: value for name, value in vars(model).items() if name.startswith("ST_")}
 
 targets = []  # (case, name, measured, bound) from every bench run

@@ -64,10 +64,14 @@ is not served here).
 
 ```
 make demo        # one mcu run over JTAG: CONFIG, EXPECT, RUN, STATUS, checked against the model
-make all         # the test command: lint, elab and test, as CI runs it
-make fault       # fault grading of the fixture with kyupy, and the 200-fault injection (CI runs it)
+make check       # the test command, as CI runs it: lint, elab, test, formal, fault, coverage, mutants
+make all         # lint, elab and test alone
+make -j4 formal  # SymbiYosys proofs, one target each
+make fault       # fault grading of the fixture with kyupy, and the 200-fault injection
+make coverage    # line and branch coverage of rtl/ and the test plan's cover points
+make mutants     # 30 planted one-line faults, each run against its test on a copy
 make synth       # sky130hd synthesis and timing of both configurations (outside CI)
-make formal      # SymbiYosys proofs (outside CI)
+make pnr         # release layout of pad with the OpenROAD flow, netlist checks (outside CI)
 ```
 
 ## Measured results
@@ -81,13 +85,16 @@ Filled from the make target named beside each figure.
 | STOP strobe to IDLE | 4 clk | 8 clk | `make test`, proof in `make formal` |
 | stuck-at coverage of the 16x16 fixture, 4,096 patterns | 99.58% (12,595 of 12,648 collapsed faults; 53 undetected, listed by the test) | 92% | `make fault` |
 | 200 sampled faults injected, verdict vs kyupy | 200 of 200 agree | 198 | `make fault` |
-| mcu synthesis, sky130hd slow corner (ss 100C 1.60 V), 50 / 20 MHz | 20,437 cells, 226,930 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
-| pad synthesis, same corner | 6,918 cells, 77,306 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
-| proofs: TAP table and reset, crossing bundle, SE in capture, abort bound | 5 of 5 unbounded proofs pass | | `make formal` |
+| mcu synthesis, sky130hd slow corner (ss 100C 1.60 V), 50 / 20 MHz | 28,985 cells, 291,238 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
+| pad synthesis, same corner | 7,241 cells, 80,172 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
+| pad layout, OpenROAD flow, slow / fast corner | 10,482 cells, 117,227 um2 (49.3% of 500 x 500 um), every net routed, 0 DRC; setup +0.53 / +2.38 ns, hold +1.04 / +0.03 ns; routed netlist leaves reset from X with every control output known and passes a run | every net routed, 0 DRC, no negative slack | `make pnr` |
+| proofs: TAP table and reset, crossing bundle and status copy (real and late-resolving synchronizer), SE in capture, abort bound | 14 of 14 tasks pass, 22 s at -j4 | | `make formal` |
+| line and branch coverage of rtl/ | COVLINES | 90% | `make coverage` |
+| planted one-line faults | MUTANTS | 30, at most 2 waived | `make mutants` |
 
 Synthesis timing is before placement: wire-load models, ideal clocks, high-fanout nets buffered by
-OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed. Hold slack there is
--0.31 ns (fast corner), left to place and route, which is not run yet. The fault figures are
+OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed; its hold slack (-0.31 ns,
+fast corner) is left to the layout, which meets hold on pad. The mcu layout is not run. The fault figures are
 kyupy 0.0.5's collapsed stuck-at faults of the fixture's Yosys netlist, scan-cell pins included;
 kyupy 0.0.5 has no fault collapsing, so `dv/fault/alb_faults.py` collapses by structural
 equivalence. `make all` takes about 12 minutes on 8 cores and `make fault` about 15 more.
