@@ -104,6 +104,10 @@ R14 med  TLR flag falls at a rising edge and TRST*      fixed by V2             
          sets it again before the falling edge; req
          resets and a late-resolving synchronizer lets
          it beat the flag: a bundle repeats
+R15 low  After reset, DIAG checkpoint items returned   DIAG masks the word with its valid bit           ``pad_reset_ckpt_data``
+         the unreset store's word beside valid 0 (X in
+         four-state simulation, old data after a clk
+         reset)
 === ==== ============================================== ================================================ =============================================
 
 Second review of the plan

@@ -6,14 +6,15 @@ Failing tests, missed targets, limits and features not yet built, one line and a
 =============================================== ===================================================
 item                                            reason
 =============================================== ===================================================
-``make pnr`` not built                          the release layout flow (sky130hd, both corners,
-                                                netlist start-from-X check) is not written yet
-``make coverage`` and ``make mutants`` not      not written yet; the bound checkers and the unit
-built                                           benches were each shown to fire on planted faults
-                                                in copies, not in a mutant table
-Synthesis hold slack -0.31 ns (fast corner)     pre-placement, ideal clocks with 0.5 ns
-                                                uncertainty on back-to-back flops; hold repair is
-                                                a place-and-route step, not run
+CI time over the half-hour aim                  CI_TIME
+mcu not laid out                                ``make pnr`` lays out pad, the smallest shipped
+                                                configuration, as the sign-off asks; mcu is
+                                                synthesized and timed only (``make synth``: hold
+                                                -0.31 ns at the fast corner before clock trees)
+Hold buffers in the pad layout                  the SDC's 0.5 ns clock uncertainty also applies
+                                                to hold; the flow adds 2,451 buffers (about 20%
+                                                of the cell area) to meet it; a smaller hold
+                                                uncertainty was not tried
 Progress after a clk reset in mid-run           one reading may be wrong until the status shows
                                                 IDLE (spec "The crossing"); the verdict is not
                                                 affected
@@ -26,10 +27,16 @@ Four-state verdict read as two-state            the JTAG task library samples TD
                                                 two-state bit, so an X in a STATUS field reads as
                                                 0; the four-state X cases check FAIL, not the
                                                 absence of X on TDO
-``make formal`` not in CI                       five unbounded proofs pass in about 5 minutes;
-                                                left out of CI to keep it short
-CI time over the ten-minute aim                 about 30 minutes with ``make fault`` (kyupy
-                                                coverage takes minutes); measured by ``.ci/run``
 STOP in CHECK not reachable over the pins       CHECK is shorter than one JTAG update; only the
                                                 abort proof covers it
+DROPPED_BUSY not reachable over the pins        at the specified clocks the busy window is
+                                                shorter than an update; only the TAP bench
+                                                reaches it
+Idle global clock in the TAP and sequencer      read_slang ignores the harnesses' ``gclk``
+proofs                                          attribute, so those proofs also allow steps with
+                                                no clock edge; sound for abc pdr, not tightened
+                                                as the crossing proofs were
+``lbist_config -chain_len`` above MAX           the Tcl layer passes any value that fits the field
+                                                and leaves it to CHECK (ERROR BAD_CHAIN_LEN), so
+                                                that software can reach that check
 =============================================== ===================================================

@@ -145,7 +145,11 @@ chainlen_busy  CHAINLEN write landing in SHIFT: WRITE_BUSY, not applied (else th
                flush would read LONG), verdict unaffected
 noisy_tms      random TMS and TDI walk during the run, then TMS reset: run unharmed
 slow_progress  TCK at 0.5 MHz on pad: progress nondecreasing, several readings, ends at N
+no_config      RUN straight after power-up, no CONFIG: ERROR ZERO_PATTERNS, then a normal run
 ============== ===========================================================================
+
+Every case also checks every STATUS field and the DIAG items after the power-up reset
+(``clk_reset`` again after its clk reset); ``reset_ckpt_data`` adds the checkpoint items' data.
 
 Chain defects (plusargs of ``alb_tb_chain``): stuck at 0 or 1 at any cell, from any pattern (a
 chain that breaks mid-run), an inverting cell, a length other than the configured one, a bridge
@@ -218,6 +222,6 @@ field and the DIAG final, first and last checkpoint and chain items after the po
 ZERO_PATTERNS); ``pad_no_config`` makes that RUN straight after power-up (m18). The tap bench
 checks TDO 1 ns after every falling edge while ``tdo_en`` is low (m25).
 
-``pad_reset_ckpt_data`` also checks the checkpoint items' data after a reset and fails on this
-release: the observed-checkpoint store is an ``alb_ram`` without reset and DIAG returns its word
-beside valid 0 (known issues). The other cases check only those items' valid bit.
+``pad_reset_ckpt_data`` also checks the checkpoint items' data after a reset. It failed when it
+was written: the observed-checkpoint store is an ``alb_ram`` without reset and DIAG returned its
+word beside valid 0. DIAG now masks that word with the valid bit (design review R15).

@@ -160,7 +160,10 @@ module alb_xing_checker #(
   // the two rising edges before (specification, "The crossing").
   reg tlr_next_q1 = 1'b0;  // tlr_next at the last rising edge
   reg tlr_next_q2 = 1'b0;  // and at the one before
-  reg [1:0] tck_falls = 2'd0;  // req is not reset: checks start after two falling edges
+  // req and the two samples are not reset: checks start at the second falling edge after two
+  // rising edges, when the samples the design used at the falling edge before are real.
+  reg [1:0] tck_rises = 2'd0;
+  reg [1:0] tck_falls = 2'd0;
   wire req_clear = tlr_next_q1 && tlr_next_q2;
   wire req_toggle = upd_accept && !tlr_at_rise;
 
@@ -169,7 +172,8 @@ module alb_xing_checker #(
     tlr_next_q2 <= tlr_next_q1;
   end
 
-  always @(negedge tck) if (tck_falls != 2'd3) tck_falls <= tck_falls + 2'd1;
+  always @(posedge tck) if (tck_rises != 2'd2) tck_rises <= tck_rises + 2'd1;
+  always @(negedge tck) if (tck_rises == 2'd2 && tck_falls != 2'd3) tck_falls <= tck_falls + 2'd1;
 
   a_req_cleared_after_two_tlr :
   assert property (@(negedge tck) disable iff (tck_falls < 2'd2) req_clear |=> !req);
@@ -224,8 +228,14 @@ module alb_xing_checker #(
     end
   end
 
+  // Copy checks start at the first TLR: a simulation can start with TRST* low and no reset edge
+  // applied yet, which silicon's level-sensitive reset does not.
+  reg tap_was_reset = 1'b0;
+
+  always @(posedge tck) if (tlr) tap_was_reset <= 1'b1;
+
   a_status_copy_new_toggle :
-  assert property (@(posedge tck) disable iff (tlr)
+  assert property (@(posedge tck) disable iff (tlr || !tap_was_reset)
       copy_changed |-> (s_toggles_q != s_copied) && (tck_status_word == published_q));
 
   // Every copy takes a snapshot that has not changed for at least one clk period before the copy
@@ -259,7 +269,7 @@ module alb_xing_checker #(
   end
 
   a_copy_snapshot_settled :
-  assert property (@(posedge tck) disable iff (tlr)
+  assert property (@(posedge tck) disable iff (tlr || !tap_was_reset)
       copy |-> published_valid && (snapshot == last_published) &&
                ($realtime - snapshot_changed_at >= clk_period));
 
