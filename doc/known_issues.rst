@@ -6,7 +6,9 @@ Failing tests, missed targets, limits and features not yet built, one line and a
 =============================================== ===================================================
 item                                            reason
 =============================================== ===================================================
-CI time over the half-hour aim                  CI_TIME
+CI time over the half-hour aim                  ``make check`` took 55 minutes in a fresh clone
+                                                (``.ci/run``): coverage rebuilds four benches and
+                                                mutants build one bench each
 mcu not laid out                                ``make pnr`` lays out pad, the smallest shipped
                                                 configuration, as the sign-off asks; mcu is
                                                 synthesized and timed only (``make synth``: hold

@@ -114,10 +114,10 @@ c_capture_d0 .. d3        launch and capture pulse pair of each domain         e
 DROPPED_BUSY is not reachable over the pins at the specified clocks (the busy window is shorter
 than an update); the tap bench reaches it (``c_update_dr_while_busy``).
 
-Measured 2026-12-19 (rtl/ as of 04:39 UTC): lines 444 of 446 (99.6 %), branches 365 of 367
-(99.5 %), all 39 cover points; 9 min 10 s on 4 cores from no coverage build (builds 8 min, the
-168 tests 1 min). Not reached, no test yet: a DIAG checkpoint item with j >= CKPT_DEPTH and a
-DIAG item of class 3 (``alb_diag_status``, both give data 0).
+Measured by ``make coverage`` in the release's ``.ci/run``: lines 446 of 446 (100 %), branches
+367 of 367 (100 %) after the 5 excluded points, all 39 cover points hit; 170 tests. The
+undefined DIAG items (class 3, a checkpoint j >= CKPT_DEPTH, a chain c >= NUM_CHAINS) are read
+by every top case.
 
 Top-level scenarios
 -------------------
@@ -225,3 +225,22 @@ checks TDO 1 ns after every falling edge while ``tdo_en`` is low (m25).
 ``pad_reset_ckpt_data`` also checks the checkpoint items' data after a reset. It failed when it
 was written: the observed-checkpoint store is an ``alb_ram`` without reset and DIAG returned its
 word beside valid 0. DIAG now masks that word with the valid bit (design review R15).
+
+Layout
+------
+
+``make pnr`` (release, outside CI) runs the stock OpenROAD flow on ``alb_lbist_pad``
+(``syn/pnr/config.mk``: the RTL through the slang front end, ``syn/alb_lbist.sdc`` unchanged,
+slow ss_100C_1v60 and fast ff_n40C_1v95 corners, no macros). ``syn/pnr/pnr_report.py`` reads the
+flow's reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack
+at either corner, or a missing or unparsed figure. Then ``dv/netlist`` runs the routed netlist in
+Icarus with the kit's functional cell models: from every flop X, rst_n and TRST* are pulsed and
+scan_en, clk_en, chain_si, lbist_active and tdo_en must be known before every edge of both clocks
+for about 4,900 clk cycles; and one run: IDCODE, then a 20-pattern PASS on four 16-cell chain
+models with the model's signature, and FAIL against a wrong one. The top bench cannot take the
+netlist (it probes internal scopes), so ``dv/netlist/tb_alb_netlist_x.sv`` has its own JTAG
+sequence.
+
+Last run, ``make pnr`` on this release's RTL: 10,523 cells, 117,170 um2, 49.2% utilisation,
+10,583 of 10,583 nets routed, 0 DRC; slow corner setup +0.557 ns, hold +1.137 ns; fast corner
+setup +2.393 ns, hold +0.064 ns; flow 29 min on 4 cores; both netlist checks pass.

@@ -87,17 +87,19 @@ Filled from the make target named beside each figure.
 | 200 sampled faults injected, verdict vs kyupy | 200 of 200 agree | 198 | `make fault` |
 | mcu synthesis, sky130hd slow corner (ss 100C 1.60 V), 50 / 20 MHz | 28,985 cells, 291,238 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
 | pad synthesis, same corner | 7,241 cells, 80,172 um2, worst setup slack +2.73 ns | no negative slack | `make synth` |
-| pad layout, OpenROAD flow, slow / fast corner | 10,482 cells, 117,227 um2 (49.3% of 500 x 500 um), every net routed, 0 DRC; setup +0.53 / +2.38 ns, hold +1.04 / +0.03 ns; routed netlist leaves reset from X with every control output known and passes a run | every net routed, 0 DRC, no negative slack | `make pnr` |
+| pad layout, OpenROAD flow, slow / fast corner | 10,523 cells, 117,170 um2 (49.2% of 500 x 500 um), 10,583 of 10,583 nets routed, 0 DRC; setup +0.56 / +2.39 ns, hold +1.14 / +0.06 ns; the routed netlist leaves reset from X with every control output known and passes an IDCODE read and a run | every net routed, 0 DRC, no negative slack | `make pnr` (flow 29 min on 4 cores) |
 | proofs: TAP table and reset, crossing bundle and status copy (real and late-resolving synchronizer), SE in capture, abort bound | 14 of 14 tasks pass, 22 s at -j4 | | `make formal` |
-| line and branch coverage of rtl/ | COVLINES | 90% | `make coverage` |
-| planted one-line faults | MUTANTS | 30, at most 2 waived | `make mutants` |
+| line and branch coverage of rtl/, after 5 excluded points | 446 of 446 lines, 367 of 367 branches, 39 of 39 cover points | 90%, every cover point | `make coverage` |
+| planted one-line faults (deliberate test bugs, on copies) | 28 of 30 killed, 2 waived with reasons, 0 survived | 30, at most 2 waived | `make mutants` |
 
 Synthesis timing is before placement: wire-load models, ideal clocks, high-fanout nets buffered by
 OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed; its hold slack (-0.31 ns,
 fast corner) is left to the layout, which meets hold on pad. The mcu layout is not run. The fault figures are
 kyupy 0.0.5's collapsed stuck-at faults of the fixture's Yosys netlist, scan-cell pins included;
 kyupy 0.0.5 has no fault collapsing, so `dv/fault/alb_faults.py` collapses by structural
-equivalence. `make all` takes about 12 minutes on 8 cores and `make fault` about 15 more.
+equivalence. `make check` took 55 minutes in a fresh clone on 8 cores (`.ci/run`): lint, elab
+and test about 23 (with a layout finishing beside it), formal under 1, fault 5, coverage 15,
+mutants 11.
 
 ## Documents
 
