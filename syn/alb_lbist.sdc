@@ -1,7 +1,10 @@
 # Timing constraints of alb_lbist_<cfg>: clk 50 MHz, tck 20 MHz, asynchronous to each other.
 create_clock -name clk -period 20.0 [get_ports clk]
 create_clock -name tck -period 50.0 [get_ports tck]
-set_clock_uncertainty 0.5 [all_clocks]
+# Setup: clock skew before the tree is built, jitter and margin.
+set_clock_uncertainty -setup 0.5 [all_clocks]
+# Hold: after clock tree synthesis the skew is computed, so only jitter and margin remain.
+set_clock_uncertainty -hold 0.1 [all_clocks]
 
 # Asynchronous clocks: instead of a clock group (a false path would hide them), every path
 # between the domains is a held bundle, a Gray code or a synchronizer input, so each is bounded
