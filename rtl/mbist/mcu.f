@@ -1,0 +1,2 @@
+-f rtl/mbist/mbist.f
+rtl/mbist/alb_mbist_mcu.v
