@@ -1,0 +1,15 @@
+# MBIST top bench over JTAG, one build per configuration, with the SRAM models and the bound
+# checkers; the cases run on it are chosen at run time by the script.
+
+MBIST_TOP_TB := dv/mbist/top/tb_alb_mbist_top.sv dv/mbist/top/alb_tb_mbist_mem.sv \
+	dv/mbist/sram/alb_tb_sram.sv $(MBIST_CHECKERS)
+MBIST_TOP_DEPS := $(MBIST_RTL) $(MBIST_TOP_TB) $(wildcard dv/mbist/top/*.svh dv/common/jtag/*.svh)
+
+$(BUILD)/mbist_top_mcu/Vtb_alb_mbist_top $(BUILD)/mbist_top_pad/Vtb_alb_mbist_top: \
+		$(BUILD)/mbist_top_%/Vtb_alb_mbist_top: $(MBIST_TOP_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) -Irtl/common -Idv/mbist/top -DALB_CFG_$(shell echo $* | tr a-z A-Z) \
+	  -Mdir $(BUILD)/mbist_top_$* -f rtl/mbist/$*.f $(MBIST_TOP_TB) \
+	  -Wno-ZERODLY --top-module tb_alb_mbist_top -o Vtb_alb_mbist_top
+
+MBIST_SIMS += $(BUILD)/mbist_top_mcu/Vtb_alb_mbist_top $(BUILD)/mbist_top_pad/Vtb_alb_mbist_top
