@@ -75,7 +75,7 @@ module alb_tb_mbist_mem #(
   // Requests change on the falling edge. The first cycle the chip sees mbist_active it holds its
   // users (no request); from the next one on a request made in test mode is held on the pins:
   // a word no background or its inverse can be (the poison), so it is told apart from test ops.
-  logic hold_seen;
+  logic hold_seen = 1'b0;  // declared values: processes at time 0 may run before any initial
   logic [ADDR_BITS-1:0] held_addr;
   logic [WIDTH-1:0] poison;
   logic [WIDTH-1:0] held_mask;
@@ -83,7 +83,7 @@ module alb_tb_mbist_mem #(
   integer held_cycles;  // cycles the held request was on the pins
   integer held_reached;  // of those, cycles the SRAM took it (allowed only as mbist_active falls)
   integer test_mode_cycles;  // cycles m_ differed from s_ (the collar in test mode)
-  logic reached_at_edge;
+  logic reached_at_edge = 1'b0;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;

@@ -75,10 +75,10 @@ module tb_alb_mbist_top;
   `include "alb_jtag_tasks.svh"
 
   // bench controls of the SRAM sides
-  logic checks_on;
-  logic random_traffic;
-  logic held_write;
-  logic [NUM_MEMS-1:0] run_enabled;
+  logic checks_on = 1'b0;  // declared values: processes at time 0 may run before any initial
+  logic random_traffic = 1'b1;
+  logic held_write = 1'b1;
+  logic [NUM_MEMS-1:0] run_enabled = '0;
 
   // ---------------------------------------------------------------- design under test and SRAMs
 `ifdef ALB_CFG_MCU
@@ -125,7 +125,7 @@ module tb_alb_mbist_top;
   reg [IR_W-1:0] ir_pins_shift;
   reg [IR_W-1:0] ir_pins;
   integer dr_pins_shifts;
-  logic ctl_pending;
+  logic ctl_pending = 1'b0;
   integer ctl_edges;
   integer ctl_latency_worst;
   integer ctl_latency_count;
@@ -165,18 +165,18 @@ module tb_alb_mbist_top;
 
   // ---------------------------------------------------------------- controller monitor
   // clk_cycles is the index of the edge that ends the cycle being looked at.
-  integer clk_cycles;
-  integer max_cycles;
+  integer clk_cycles = 0;
+  integer max_cycles = 0;
   integer run_strobe_cycle;  // last RUN strobe taken in IDLE or DONE
   integer done_cycle;  // first DONE after it
-  integer stop_cycle;  // last STOP strobe in a run state
+  integer stop_cycle = -1;  // last STOP strobe in a run state
   integer stop_state_seen;
   integer idle_after_stop;  // cycles from the STOP strobe to IDLE
   integer release_after_stop;  // cycles from the STOP strobe to mbist_active low
   integer state_prev;
   integer state_entry[16];  // last entry and exit edge of each state code
   integer state_exit[16];
-  integer rst_low_edges;  // edges that sampled rst_n low, in a row
+  integer rst_low_edges = 0;  // edges that sampled rst_n low, in a row
 
   function automatic logic run_state(input integer state);
     return state >= ST_CHECK && state <= ST_VERIFY;

@@ -801,23 +801,29 @@ def test_fault_class(name, cfg_name, cls, tmp_path):
 
 
 # ---------------------------------------------------------------- random runs on fixed seeds
-RANDOM_CASES = 10
+RANDOM_CASES = 18
+# The first ten draws keep their options; the later ones add SRAMs 0 and 1 (one background) and
+# the retention and stuck-open classes.
+FIRST_RANDOM_CASES = 10
 
 
 def random_case(index, rng):
     """Random algorithm (user tables included), SRAM subset, background, order and faults, on
-    random content; mcu runs keep the largest enabled SRAM at 1,024 words or fewer."""
+    random content, run twice (sense latches carried over); mcu runs keep the op count down."""
     cfg_name = ("pad", "mcu")[index % 2]
     c = model.CONFIGS[cfg_name]
     geoms = c["geoms"]
+    later = index >= FIRST_RANDOM_CASES
     if cfg_name == "mcu":
-        mem_en = rng.choice([0b0100, 0b1000, 0b1100])
+        choices = [0b0100, 0b1000, 0b1100]
+        mem_en = rng.choice(choices + [0b0001, 0b0010, 0b0111, 0b1111] if later else choices)
     else:
         mem_en = 1
+    big = max(geoms[k].words for k in range(c["num_mems"]) if mem_en >> k & 1) > 1024
     algo = rng.choice(list(ALGOS))
     spec = {"algo": algo, "mem_en": mem_en, "row_fast": rng.random() < 0.5}
     wmax = max(geoms[k].width for k in range(c["num_mems"]) if mem_en >> k & 1)
-    if rng.random() < 0.3:
+    if rng.random() < 0.3 and not big:
         spec["bg_set"] = True
     else:
         spec["bg"] = rng.choice(list(range(model.clog2(wmax) + 1)) + [model.BG_CHECKER])
@@ -825,19 +831,20 @@ def random_case(index, rng):
         spec["pause"] = rng.randrange(0, 5)
     if algo == "user":
         user = [rng.choice(["w0", "w1"])]
-        for _ in range(rng.randrange(1, c["user_elements"])):
+        for _ in range(rng.randrange(1, c["user_elements"] // (2 if big else 1))):
             if rng.random() < 0.15:
                 user.append(f"pause:{rng.randrange(0, 4)}")
             else:
                 ops = ",".join(rng.choice(["r0", "r1", "w0", "w1"]) for _ in range(rng.randrange(1, 9)))
                 user.append(f"{rng.choice(['up', 'down'])}:{ops}")
         spec["user"] = user
+    excluded = () if later else ("DRF", "SOF")
     faults = {}
     for k in range(c["num_mems"]):
         if mem_en >> k & 1:
             classes = rng.sample(model.FAULT_CLASSES, rng.randrange(0, 3))
             faults[str(k)] = [list(place_fault(cls, geoms[k], rng, k).__dict__.values())
-                              for cls in classes if cls not in ("DRF", "SOF")]
+                              for cls in classes if cls not in excluded]
     return {"config": cfg_name, "traffic": "idle", "init": f"random:{rng.randrange(1000)}",
             "faults": faults, "jitter": 3, "runs": [spec, dict(spec)]}
 
