@@ -399,14 +399,28 @@ module tb_alb_mbist_top;
     #1;
   endtask
 
-  // Poll STATUS until the run state reads `state`.
+  // Poll STATUS until the run state reads `state`; progress read during the run never falls.
   task automatic poll_state(input integer state, input integer budget);
     integer start_cycle;
     integer polls;
+    integer state_read;
+    integer progress;
+    integer last_progress;
+    integer progress_values;  // distinct progress readings in run states
     start_cycle = clk_cycles;
     polls = 0;
+    last_progress = -1;
+    progress_values = 0;
     read_status;
-    while (((dr_out >> F_STATE) & ((1 << STATE_W) - 1)) != state) begin
+    state_read = (dr_out >> F_STATE) & ((1 << STATE_W) - 1);
+    while (state_read != state) begin
+      progress = (dr_out >> STAT_PROGRESS_LSB) & ((1 << PROGRESS_W) - 1);
+      if (run_state(state_read)) begin
+        if (progress < last_progress)
+          $fatal(1, "progress fell from %0d to %0d during the run", last_progress, progress);
+        if (progress != last_progress) progress_values = progress_values + 1;
+        last_progress = progress;
+      end
       if (clk_cycles - start_cycle > budget)
         $fatal(
             1,
@@ -414,12 +428,14 @@ module tb_alb_mbist_top;
             state,
             clk_cycles - start_cycle,
             polls,
-            (dr_out >> F_STATE) & ((1 << STATE_W) - 1)
+            state_read
         );
       read_status;
+      state_read = (dr_out >> F_STATE) & ((1 << STATE_W) - 1);
       polls = polls + 1;
     end
-    $display("POLL state=%0d cycles=%0d polls=%0d", state, clk_cycles - start_cycle, polls);
+    $display("POLL state=%0d cycles=%0d polls=%0d progress_values=%0d", state,
+             clk_cycles - start_cycle, polls, progress_values);
   endtask
 
   // ---------------------------------------------------------------- resets

@@ -91,6 +91,7 @@ class Bench:
         self.inits = [None] * self.nm
         self.faults = [[] for _ in range(self.nm)]
         self.last = None  # Result of the last run
+        self.polls = 0  # wait_state commands so far
 
     # ---------------------------------------------------------------- script
     def cmd(self, *words):
@@ -120,16 +121,15 @@ class Bench:
                 model.write_faults(path, self.faults[k])
                 self.plusargs.append(f"+sram{k}_faults={path}")
 
-    def write(self, reg, value, expect_result=None):
+    def write(self, reg, value):
         tag = self.tag(reg.lower())
         self.cmd("write", tag, reg, f"{value:x}")
-        if expect_result is not None:
-            self.expect_capture(tag, expect_result)
         return tag
 
     def expect_capture(self, tag, result):
-        self.check(f"{tag} capture result", lambda r: compare({"result": result},
-                                                              {"result": r[tag] & 3}, tag))
+        """A write scan captures the result field of the update before it."""
+        mask = (1 << model.RESULT_W) - 1
+        self.check(f"{tag} capture", lambda r: compare({"result": result}, {"result": r[tag] & mask}, tag))
 
     def config(self, rc, applied=True):
         """CONFIG, then the user table: an applied CONFIG clears the access flags and the table."""
@@ -237,8 +237,15 @@ class Bench:
         self.latches = list(result.sense_latches)
         return result
 
+    def wait_done(self, rc):
+        """Poll STATUS until DONE; returns the number of this poll in the script."""
+        self.cmd("wait_state", ST["DONE"], issue_budget(self.cfg, rc))
+        self.polls += 1
+        return self.polls
+
     # ---------------------------------------------------------------- a whole run
-    def run(self, rc, reload=None, target=None, config=True, items=True, log_reads=None):
+    def run(self, rc, reload=None, target=None, config=True, items=True, log_reads=None,
+            run_capture=None):
         """CONFIG, RUN, poll until DONE, STATUS and DIAG against the model. reload: the SRAM
         models take their files again first (faults or content matter)."""
         if config:
@@ -250,8 +257,13 @@ class Bench:
         result = self.expected(rc, reload)
         tag = self.tag("run")
         self.cmd("run", tag)
+        if run_capture is not None:
+            self.expect_capture(tag, run_capture)
         self.run_count += 1
-        self.cmd("wait_state", ST["DONE"], issue_budget(self.cfg, rc))
+        polls = self.wait_done(rc)
+        if not result.error and result.progress >= 6 and result.issue_cycles > 20000:
+            # a long run: STATUS polled during it shows progress stepping
+            self.check(f"progress during run {self.run_count}", lambda r, n=polls: progress_problems(r, n))
         if target:
             self.cmd("target", target, TARGET_LIMITS[target])
         self.status()  # the progress count may still be on its way
@@ -320,6 +332,13 @@ class Readings:
         return self.values[tag]
 
 
+def progress_problems(readings, n):
+    """The n-th poll until DONE read at least three distinct progress values during the run."""
+    polls = [e for kind, e in readings.events if kind == "POLL"]
+    values = int(polls[n - 1]["progress_values"])
+    return [] if values >= 3 else [f"{values} distinct progress readings during the run"]
+
+
 def compare(expected, got, where):
     """Mismatches of the expected fields (lists of dicts compared element by element)."""
     problems = []
@@ -340,7 +359,7 @@ def scenario_runs(bench, case):
         rc = run_config(bench.cfg, spec)
         if "held" in spec:
             bench.cmd("held", spec["held"])
-        bench.run(rc, target=spec.get("target"))
+        bench.run(rc, target=spec.get("target"), config=spec.get("config", True))
         if spec.get("held_report"):
             tag = bench.tag("held")
             bench.cmd("held_report", tag)
@@ -380,7 +399,7 @@ def scenario_access(bench, case):
     bench.cmd("scan", tag, "CONFIG", bench.f["CFG_LEN"] - 3, f"{model.pack_config(bench.cfg, rc):x}")
     bench.status(dict(result=model.RES_DROPPED_SHORT), "STATUS after a short CONFIG scan")
     bench.access |= 1 << model.ACC_LOST_WRITE
-    bench.run(rc, config=False, reload=False)
+    bench.run(rc, config=False, reload=False, run_capture=model.RES_DROPPED_SHORT)
     bench.run(rc)
     bench.cmd("tms_reset")
     bench.access |= 1 << model.ACC_TAP_RESET
@@ -516,9 +535,29 @@ def scenario_run_ignored(bench, case):
     other = run_config(bench.cfg, dict(case["run"], mem_en=0))
     bench.write("CONFIG", model.pack_config(bench.cfg, other))
     bench.access |= (1 << model.ACC_RUN_IGNORED) | (1 << model.ACC_WRITE_BUSY)
-    bench.cmd("wait_state", ST["DONE"], issue_budget(bench.cfg, rc))
+    bench.wait_done(rc)
     bench.status()
     bench.status(bench.done_status(result), "STATUS after RUN in a run")
+    bench.expect_items(result)
+
+
+def scenario_write_busy(bench, case):
+    """ALGO writes during a run are refused with WRITE_BUSY: an element written over one still to
+    come (it would read the wrong data on the clean array) and a table CLEAR change nothing, so
+    the run ends as the model says for the table as loaded."""
+    rc = run_config(bench.cfg, case["run"])
+    bench.config(rc)
+    result = bench.expected(rc, False)
+    bench.control(run=True)
+    bench.run_count += 1
+    bench.cmd("wait", case.get("write_delay", 100))
+    wrong = user_element(case["wrong_element"])
+    bench.write("ALGO", model.pack_algo(bench.cfg, model.ALGO_OP_WRITE, case["wrong_index"], False, wrong))
+    bench.write("ALGO", model.pack_algo(bench.cfg, model.ALGO_OP_CLEAR))
+    bench.access |= 1 << model.ACC_WRITE_BUSY
+    bench.wait_done(rc)
+    bench.status()
+    bench.status(bench.done_status(result), "STATUS after ALGO writes in a run")
     bench.expect_items(result)
 
 
@@ -545,7 +584,7 @@ def scenario_bad_control(bench, case):
     bench.control(stop=True, clear=True)
     bench.control(apply=True)
     bench.access |= (1 << model.ACC_BAD_CONTROL) | (1 << model.ACC_BAD_APPLY)
-    bench.cmd("wait_state", ST["DONE"], issue_budget(bench.cfg, rc))
+    bench.wait_done(rc)
     bench.status()
     bench.status(bench.done_status(result), "STATUS after STOP+CLEAR and APPLY in a run")
     bench.control(apply=True)
@@ -591,7 +630,7 @@ def scenario_repair(bench, case):
     bench.cmd("wait", 300)
     bench.repair(busy_mem, 1, word)
     bench.access |= 1 << model.ACC_WRITE_BUSY
-    bench.cmd("wait_state", ST["DONE"], issue_budget(bench.cfg, rc))
+    bench.wait_done(rc)
     bench.status()
     bench.status(bench.done_status(result), "STATUS after a REPAIR write in a run")
     bench.repair(busy_mem, 0, 0, dict(word=bench.repairs[busy_mem], unverified=bench.unverified[busy_mem]))
@@ -678,7 +717,8 @@ def scenario_jtag(bench, case):
 SCENARIOS = {"runs": scenario_runs, "check_errors": scenario_check_errors, "access": scenario_access,
              "stop": scenario_stop, "stop_idle_done": scenario_stop_idle_done, "reset": scenario_reset,
              "trst_shift": scenario_trst_shift, "tck_stop": scenario_tck_stop,
-             "run_ignored": scenario_run_ignored, "bad_control": scenario_bad_control,
+             "run_ignored": scenario_run_ignored, "write_busy": scenario_write_busy,
+             "bad_control": scenario_bad_control,
              "repair": scenario_repair, "pop": scenario_pop, "jtag": scenario_jtag}
 
 
@@ -846,7 +886,7 @@ def random_case(index, rng):
             faults[str(k)] = [list(place_fault(cls, geoms[k], rng, k).__dict__.values())
                               for cls in classes if cls not in excluded]
     return {"config": cfg_name, "traffic": "idle", "init": f"random:{rng.randrange(1000)}",
-            "faults": faults, "jitter": 3, "runs": [spec, dict(spec)]}
+            "faults": faults, "jitter": 3, "runs": [spec, dict(spec, config=False)]}
 
 
 def random_cases():
