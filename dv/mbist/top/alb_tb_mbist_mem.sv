@@ -22,25 +22,23 @@ module alb_tb_mbist_mem #(
     input wire held_write,  // kind of the request held while mbist_active is high
     output logic s_ce,
     output logic s_we,
-    output logic [ADDR_BITS-1:0] s_addr,
+    output logic [$clog2(WORDS)-1:0] s_addr,
     output logic [WIDTH-1:0] s_wdata,
     output logic [WIDTH-1:0] s_wmask,
     input wire [WIDTH-1:0] s_rdata,
     input wire m_ce,
     input wire m_we,
-    input wire [ADDR_BITS-1:0] m_addr,
+    input wire [$clog2(WORDS)-1:0] m_addr,
     input wire [WIDTH-1:0] m_wdata,
     input wire [WIDTH-1:0] m_wmask,
     output wire [WIDTH-1:0] m_rdata,
-    input wire [ROW_SLOTS-1:0] rep_row_en,
-    input wire [ROW_SLOTS*ROW_W-1:0] rep_row,
-    input wire [IO_SLOTS-1:0] rep_io_en,
-    input wire [IO_SLOTS*IO_W-1:0] rep_io
+    input wire [(SPARE_ROWS > 0 ? SPARE_ROWS : 1)-1:0] rep_row_en,
+    input wire [(SPARE_ROWS > 0 ? SPARE_ROWS : 1)*ROW_W-1:0] rep_row,
+    input wire [(SPARE_IOS > 0 ? SPARE_IOS : 1)-1:0] rep_io_en,
+    input wire [(SPARE_IOS > 0 ? SPARE_IOS : 1)*IO_W-1:0] rep_io
 );
 
   localparam integer ADDR_BITS = $clog2(WORDS);
-  localparam integer ROW_SLOTS = (SPARE_ROWS > 0) ? SPARE_ROWS : 1;
-  localparam integer IO_SLOTS = (SPARE_IOS > 0) ? SPARE_IOS : 1;
 
   alb_tb_sram #(
       .INDEX(INDEX),

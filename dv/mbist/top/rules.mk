@@ -13,3 +13,15 @@ $(BUILD)/mbist_top_mcu/Vtb_alb_mbist_top $(BUILD)/mbist_top_pad/Vtb_alb_mbist_to
 	  -Wno-ZERODLY --top-module tb_alb_mbist_top -o Vtb_alb_mbist_top
 
 MBIST_SIMS += $(BUILD)/mbist_top_mcu/Vtb_alb_mbist_top $(BUILD)/mbist_top_pad/Vtb_alb_mbist_top
+
+# The pad top in Icarus, four-state (Icarus takes no bind: the checkers run in Verilator only).
+IVERILOG ?= iverilog
+MBIST_TOP_ICARUS_TB := dv/mbist/top/tb_alb_mbist_top.sv dv/mbist/top/alb_tb_mbist_mem.sv \
+	dv/mbist/sram/alb_tb_sram.sv
+
+$(BUILD)/mbist_top_pad/tb_alb_mbist_top.vvp: $(MBIST_TOP_DEPS)
+	@mkdir -p $(BUILD)/mbist_top_pad
+	$(IVERILOG) -g2012 -DALB_CFG_PAD -Irtl/common -Idv/common/jtag -Idv/mbist/top \
+	  -s tb_alb_mbist_top -o $@ -c rtl/mbist/pad.f $(MBIST_TOP_ICARUS_TB)
+
+MBIST_SIMS += $(BUILD)/mbist_top_pad/tb_alb_mbist_top.vvp

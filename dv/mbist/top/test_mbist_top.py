@@ -274,14 +274,23 @@ class Bench:
         return result
 
     # ---------------------------------------------------------------- simulation
-    def simulate(self, seed=1):
+    def simulate(self, seed=1, four_state=False):
+        """Verilator with random initial state and the bound checkers, or Icarus four-state."""
         script = self.tmp / f"{self.name}.script"
         script.write_text("\n".join(self.lines) + "\n")
-        binary = BUILD / f"mbist_top_{self.cfg}" / "Vtb_alb_mbist_top"
+        if four_state:
+            # read data X but at the edge the wrapper contract names: a collar sampling it at
+            # any other edge compares X and fails
+            binary = BUILD / f"mbist_top_{self.cfg}" / "tb_alb_mbist_top.vvp"
+            command = ["vvp", "-n", str(binary), f"+script={script}"]
+            command += [f"+sram{k}_strict_rdata=1" for k in range(self.nm)]
+        else:
+            binary = BUILD / f"mbist_top_{self.cfg}" / "Vtb_alb_mbist_top"
+            command = [str(binary), f"+script={script}", "+verilator+rand+reset+2",
+                       f"+verilator+seed+{seed}"]
         assert binary.is_file(), f"simulator {binary} not built"
-        run = subprocess.run([str(binary), f"+script={script}", "+verilator+rand+reset+2",
-                              f"+verilator+seed+{seed}"] + self.plusargs,
-                             cwd=self.tmp, capture_output=True, text=True, timeout=SIM_TIMEOUT_S)
+        run = subprocess.run(command + self.plusargs, cwd=self.tmp, capture_output=True, text=True,
+                             timeout=SIM_TIMEOUT_S)
         log = run.stdout + run.stderr
         (self.tmp / f"{self.name}.log").write_text(log)
         tail = "\n".join(log.splitlines()[-25:])
@@ -898,6 +907,17 @@ def random_cases():
 def test_random(name, case, tmp_path):
     bench = build_case(name, case, tmp_path)
     bench.simulate(seed=3 + int(re.sub(r"\D", "", name)))
+
+
+# Four-state runs in Icarus: the pin checks and the readings with X and Z in play.
+FOUR_STATE_CASES = ["pad_algorithms", "pad_reset_test", "pad_row_fast_bg_set", "pad_repair"]
+
+
+@pytest.mark.parametrize("name", FOUR_STATE_CASES)
+def test_four_state(name, tmp_path):
+    case = json.loads((CASE_DIR / f"{name}.json").read_text())
+    bench = build_case(name, case, tmp_path)
+    bench.simulate(four_state=True)
 
 
 def test_cases_present():
