@@ -212,7 +212,7 @@ March C-       1     ⇕(w0); ⇑(r0,w1); ⇑(r1,w0); ⇓(r0,w1); ⇓(r1,w0); �
 March SS       2     ⇕(w0); ⇑(r0,r0,w0,r0,w1); ⇑(r1,r1,w1,r1,w0); ⇓(r0,r0,w0,r0,w1);
                      ⇓(r1,r1,w1,r1,w0); ⇕(r0)                                           (22N)
 March LR       3     ⇕(w0); ⇓(r0,w1); ⇑(r1,w0,r0,w1); ⇑(r1,w0); ⇑(r0,w1,r1,w0); ⇕(r0)  (14N)
-Retention      4     ⇕(w0); pause; ⇑(r0,w1); pause; ⇑(r1), each pause 2^p, p = CONFIG.pause
+Retention      4     ⇕(w0); pause; ⇑(r0,w1); pause; ⇑(r1), each pause 2^p, p = CONFIG.pause (4N)
 USER           5     the user table, elements 0..n-1
 ============== ===== =========================================================================
 
@@ -426,9 +426,10 @@ software retries until the echo matches.
 ``unverified``). Update length 30 (mcu), 14 (pad); capture 32 (mcu), 16 (pad).
 
 Repair word, the maxima's layout (27 bits mcu, 12 pad): [0] apply, then per spare row slot
-{en, row (ROW_W)}, then per spare IO slot {en, IO (log2 DATA_W)}. A written word is checked:
-SRAM index below NUM_MEMS, every enabled row below that SRAM's rows and IO below its width, no
-enabled slot past its own spare counts, no two enabled slots on one row or one IO. A valid word
+{en, row (ROW_W)}, then per spare IO slot {en, IO (log2 DATA_W)}, each slot's ``en`` at its LSB.
+A written word is checked: SRAM index below NUM_MEMS; in every slot within that SRAM's spare
+counts the row below its rows and the IO below its width, enabled or not (the register keeps
+only those bits); every slot past its counts all 0; no two enabled slots on one row or one IO. A valid word
 is written whole and sets ``unverified``; an invalid one writes nothing and sets BAD_REPAIR. A
 write during a run is refused (WRITE_BUSY). With write 0 the update only selects the SRAM shown.
 

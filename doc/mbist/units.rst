@@ -132,7 +132,9 @@ rep_wr               in    1              write the repair register (a checked w
 rep_word             in    RWORD_W
 rep_reg              out   RWORD_W        the repair register
 unverified           out   1
-run_start            in    1              clears the first-fail valid bits
+rep_verified         in    1              pulse: a clean verify of the held repair clears
+                                          ``unverified`` (``rep_wr`` wins in the same cycle)
+run_start            in    1              clears the first-fail valid bits and empties the FIFO
 ==================== ===== ============== ==================================================
 
 Diagnosis

@@ -1305,22 +1305,22 @@ def unpack_repair_word(cfg_name, word):
 
 
 def repair_word_valid(cfg_name, mem, word):
-    """The REPAIR write rule: SRAM index below NUM_MEMS, every enabled row below that SRAM's rows
-    and IO below its width, no enabled slot past its spare counts, no two enabled slots on one
-    row or one IO."""
+    """The REPAIR write rule: SRAM index below NUM_MEMS; in every slot within that SRAM's spare
+    counts the row below its rows and the IO below its width, enabled or not (the register keeps
+    only those bits); every slot past its counts all 0; no two enabled slots on one row or IO."""
     c = CONFIGS[cfg_name]
     if not 0 <= mem < c["num_mems"] or not 0 <= word < (1 << layout(cfg_name)["RWORD_W"]):
         return False
     geom = c["geoms"][mem]
     fields = unpack_repair_word(cfg_name, word)
-    if any(en and r >= geom.spare_rows for r, (en, _) in enumerate(fields["rows"])):
-        return False
-    if any(en and s >= geom.spare_ios for s, (en, _) in enumerate(fields["ios"])):
-        return False
+    for r, (en, row) in enumerate(fields["rows"]):
+        if (r >= geom.spare_rows and (en or row)) or (r < geom.spare_rows and row >= geom.rows):
+            return False
+    for s, (en, io) in enumerate(fields["ios"]):
+        if (s >= geom.spare_ios and (en or io)) or (s < geom.spare_ios and io >= geom.width):
+            return False
     rows = [row for en, row in fields["rows"] if en]
     ios = [io for en, io in fields["ios"] if en]
-    if any(row >= geom.rows for row in rows) or any(io >= geom.width for io in ios):
-        return False
     return len(set(rows)) == len(rows) and len(set(ios)) == len(ios)
 
 

@@ -821,7 +821,9 @@ def test_repair_word_rule():
     assert ok("mcu", 2, m.repair_word("mcu", 1, rows=[(1, 255)]))
     assert not ok("mcu", 2, m.repair_word("mcu", 1, rows=[(1, 256)]))  # SRAM 2 has 256 rows
     assert not ok("mcu", 2, m.repair_word("mcu", 1, rows=[(0, 0), (1, 3)]))  # one spare row only
-    assert ok("mcu", 2, m.repair_word("mcu", 1, rows=[(0, 0), (0, 3)]))
+    assert not ok("mcu", 2, m.repair_word("mcu", 1, rows=[(0, 0), (0, 3)]))  # a slot past the count not 0
+    assert ok("mcu", 2, m.repair_word("mcu", 1, rows=[(0, 3)]))
+    assert not ok("mcu", 2, m.repair_word("mcu", 1, rows=[(0, 256)]))  # kept bits only: row out of range
     assert not ok("mcu", 3, m.repair_word("mcu", 1, rows=[(1, 3)]))  # no spares
     assert not ok("mcu", 3, m.repair_word("mcu", 1, ios=[(1, 3)]))
     assert ok("mcu", 3, m.repair_word("mcu", 1))
