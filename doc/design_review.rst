@@ -37,7 +37,7 @@ X6  med  pad at 500 kHz TCK: progress changes between   two-sample rule only out
 X7  med  TLR clears s_ack while the clk side rewrites   TCK side adopts in TLR                           xing bench: TLR during snapshot traffic
          the snapshot; a changing word is copied                                                         (``test_xing``)
 S1  high SE rose in the cycle of the first shift pulse; SE changes only on a pulse-free edge and holds   top bench output monitor (every case);
-         far cells load functional data                 s cycles before every pulse, both sides          ``a_se_settle``, ``a_se_hold_after_pulse``, proof ``formal/alb_seq_se.sby``
+         far cells load functional data                 s cycles before every pulse, both sides          ``a_se_settle``, ``a_se_hold_after_pulse``, proof ``formal/lbist/alb_seq_se.sby``
 S2  high STOP in DONE turns PASS into ERROR; STOP in    STOP only in CHECK..COMPARE; RUN in IDLE/DONE    top: ``mcu_stop_done``, ``mcu_stop_idle_stuck``,
          IDLE hides a later STUCK0                      clears the verdict; flags cleared only by CONFIG ``pad_stop_idle_short``, ``mcu_stop_*``
 S3  med  pad with a 64-bit seed field: 0x1_00000000     seed and polynomial fields PRPG_W wide           ``pad_zero_seed``; Tcl layer refuses a 33-bit
@@ -45,8 +45,8 @@ S3  med  pad with a 64-bit seed field: 0x1_00000000     seed and polynomial fiel
 S4  med  pad cannot hold the 16x16 fixture              8x8 instance, 189 cells in 4 x 64                top: ``pad_fx``
 S5  low  lock-up stage resamples the LFSR after an      lock-up stage reset and forced low outside       ``a_si_zero_when_disabled``, ``a_si_zero_in_reset``;
          abort; X after reset                           FLUSH, LOAD and SHIFT                            routed pad netlist from X (``make pnr``)
-C1  high Scan-mux pin faults predicted PASS by a        verdict "not PASS" counts; the prediction        ``dv/fault/test_fault_coverage.py``,
-         capture-only model but caught by the flush     simulates the flush in shift mode                ``dv/fault/test_fault_injection.py``
+C1  high Scan-mux pin faults predicted PASS by a        verdict "not PASS" counts; the prediction        ``dv/lbist/fault/test_fault_coverage.py``,
+         capture-only model but caught by the flush     simulates the flush in shift mode                ``dv/lbist/fault/test_fault_injection.py``
 C2  high Sticky flags cleared before CHECK              as X4 and S2                                     as X4 and S2
 C3  high Only the final loaded; N = 5000 with k = 8     lbist_expect takes the checkpoints; k =          ``mcu_bad_ckpt``, ``mcu_fail_ckpt``,
          overruns the store; window wrong               ceil(log2(N / CKPT_DEPTH)); BAD_CKPT; window     ``mcu_fail_final``, ``pad_fail_ckpt_first``
@@ -59,7 +59,7 @@ C6  med  a bridge or a cell taking a neighbour chain's  polarity passes         
          bit passes the flush; the run FAILs
 C7  med  X tests pass vacuously                         random X stream in two-state, x in four-state;   ``*_x_*`` (two X seeds; masks removed FAIL),
                                                         compare gives FAIL on unknown                    ``pad_x4_*``, ``mcu_x4_unmasked`` (Icarus)
-C8  med  OpenOCD sleeps between polls; a harness that   clk runs freely, non-blocking socket poll        ``dv/ocd/test_ocd.py`` (chain models and
+C8  med  OpenOCD sleeps between polls; a harness that   clk runs freely, non-blocking socket poll        ``dv/lbist/ocd/test_ocd.py`` (chain models and
          advances clk per byte never finishes                                                            the 16x16 fixture, 4,096 patterns)
 === ==== ============================================== ================================================ =============================================
 
@@ -91,7 +91,7 @@ R7  med  Progress at clk reset mid-run: a multi-bit     accepted: one reading ma
                                                         crossing"); two-sample rule always would break
                                                         X6
 R8  low  Abort never reaches DONE, verdict stayed NONE  verdict ERROR set on the abort                   ``mcu_stop_*``, ``pad_stop_capture``
-R9  low  n_c = 1 gives measured length -1               floored at 0                                     ``dv/model/test_model.py``
+R9  low  n_c = 1 gives measured length -1               floored at 0                                     ``dv/lbist/model/test_model.py``
 R10 low  CONTROL latency quoted as 4                    at most 5 clk (+1 metastability) from the        top ``test_targets`` (worst 5), xing bench
                                                         falling edge                                     (worst 4 from the loading edge)
 R11 low  A chain 16 or 17 cells over MAX reads STUCK0   documented range (spec "Chain flush")            model test

@@ -3,10 +3,16 @@ Alphecca-LBIST
 
 .. toctree::
    :maxdepth: 1
+   :caption: Logic BIST
 
-   spec
-   units
+   lbist/spec
+   lbist/units
+   lbist/fixture
+
+.. toctree::
+   :maxdepth: 1
+   :caption: Project
+
    verification
    design_review
-   fixture
    known_issues

@@ -1,33 +1,34 @@
 Verification plan
 =================
 
-Expected values come from the transaction-level model ``dv/model/alb_model.py`` (Python and
+Expected values come from the transaction-level model ``dv/lbist/model/alb_model.py`` (Python and
 NumPy), written from the specification, or from an independent implementation; never from the
 design. Benches run with assertions on (``--assert``) and random initial state
 (``+verilator+rand+reset+2``) on fixed seeds.
 
-================= ====================================================================
-bench             what
-================= ====================================================================
-dv/tap            alb_tap alone: state table, reset by TMS and TRST*, IR, IDCODE, BYPASS,
-                  TDO timing, scan-length rule, result field, accept/target timing
-dv/xing           alb_xing alone, random clock ratios and synchronizer latency, traffic
-                  on both paths, resets and stopped TCK; exactly-once-or-dropped scoreboard
-dv/top            alb_lbist_mcu, alb_lbist_pad and a one-chain build with chain models,
-                  driven over JTAG; chain defects and X sources; run control
-dv/ocd            OpenOCD over remote_bitbang running the Tcl layer against alb_lbist_mcu
-dv/fixture        the multiplier fixture alone: products under stalls, scan path
-dv/model          model self-tests; the kyupy model of the fixture netlist
-dv/regs           the register header against rtl/alb_defs.vh, the Tcl layer against the
-                  header, both configurations
-dv/fault          fault grading of the mcu fixture with kyupy (``make fault``)
-dv/checkers       bound concurrent assertions on every unit, compiled into every bench
-================= ====================================================================
+================== ====================================================================
+bench              what
+================== ====================================================================
+dv/common/tap      alb_tap alone: state table, reset by TMS and TRST*, IR, IDCODE, BYPASS,
+                   TDO timing, scan-length rule, result field, accept/target timing
+dv/common/xing     alb_xing alone, random clock ratios and synchronizer latency, traffic
+                   on both paths, resets and stopped TCK; exactly-once-or-dropped scoreboard
+dv/lbist/top       alb_lbist_mcu, alb_lbist_pad and a one-chain build with chain models,
+                   driven over JTAG; chain defects and X sources; run control
+dv/lbist/ocd       OpenOCD over remote_bitbang running the Tcl layer against alb_lbist_mcu
+dv/lbist/fixture   the multiplier fixture alone: products under stalls, scan path
+dv/lbist/model     model self-tests; the kyupy model of the fixture netlist
+dv/lbist/regs      the register header against rtl/lbist/alb_lbist_defs.vh, the Tcl layer
+                   against the header, both configurations
+dv/lbist/fault     fault grading of the mcu fixture with kyupy (``make fault``)
+dv/common/checkers bound concurrent assertions on alb_tap and alb_xing, compiled into every bench
+dv/lbist/checkers  bound concurrent assertions on the other units, compiled into every bench
+================== ====================================================================
 
 JTAG task library
 -----------------
 
-``dv/jtag/alb_jtag_tasks.svh`` is included inside a bench module that declares
+``dv/common/jtag/alb_jtag_tasks.svh`` is included inside a bench module that declares
 ``logic tck, tms, tdi, trst_n;`` and ``wire tdo;``. TDO is sampled at the rising edge.
 
 =============================================== ===============================================
@@ -51,7 +52,7 @@ jtag_goto(state)                                walk the shortest path to a TAP 
 Behavioural chain model
 -----------------------
 
-``dv/top/alb_tb_chain.sv``: chain c of length L in domain c mod NUM_DOMAINS, cells x[0..L-1],
+``dv/lbist/top/alb_tb_chain.sv``: chain c of length L in domain c mod NUM_DOMAINS, cells x[0..L-1],
 x[0] nearest ``chain_si``, x[L-1] drives ``chain_so``. On its domain's gated clock edge:
 
 * ``scan_en`` high: shift, ``x[i] <= x[i-1]``, ``x[0] <= chain_si``;
@@ -59,7 +60,7 @@ x[0] nearest ``chain_si``, x[L-1] drives ``chain_so``. On its domain's gated clo
   with k = 1 when (c + i) mod 3 = 0.
 
 Launch then capture gives the response F(F(load)). The model implements the same function.
-Each domain's clock is gated by a latch-based ICG model (``dv/top/alb_tb_icg.sv``).
+Each domain's clock is gated by a latch-based ICG model (``dv/lbist/top/alb_tb_icg.sv``).
 
 Coverage
 --------
@@ -78,7 +79,7 @@ none of them reads a DIAG item outside the three classes, the only points the ot
   assignments carry none.
 * Branches: the same points without the always bodies, i.e. the arms of every decision.
 * A point is hit if any configuration or instance hit it.
-* It fails under 90 % of lines or branches after exclusions, on a cover point of dv/checkers
+* It fails under 90 % of lines or branches after exclusions, on a cover point of dv/\*/checkers
   never hit, on a simulation that left no coverage file (a failed or crashed run), on an unparsed
   line, on a failing test and on an exclusion that matches nothing.
 
@@ -86,8 +87,8 @@ Exclusions (``dv/cov/exclusions.txt``, a reason each): the case default of the f
 encoding, the TAP's constant function ``max_len`` (elaboration only) and ``c_masked_x``, which
 needs a four-state X and is counted by the Icarus cases.
 
-Cover points of ``dv/checkers/alb_cover.sv``, bound into ``alb_lbist``; the other checkers add
-their own (a full pattern, an abort from CAPTURE, a STOP in DONE ignored, checkpoint and final
+Cover points of ``dv/lbist/checkers/alb_cover.sv``, bound into ``alb_lbist``; the other checkers
+add their own (a full pattern, an abort from CAPTURE, a STOP in DONE ignored, checkpoint and final
 compares, a full mask table, an update while busy, crossing resets in flight).
 
 ========================= ==================================================== ==========================
@@ -122,10 +123,10 @@ by every top case.
 Top-level scenarios
 -------------------
 
-A case (JSON in ``dv/tests/cases/top`` and ``dv/tests/cases/chain``) names its configuration,
-run settings, expectations to load and, optionally, a ``scenario`` and chain defects; the runner
-(``test_top.py``, ``test_chains.py``) computes every expected value with the model and writes the
-bench's case file.
+A case (JSON in ``dv/tests/cases/lbist/top`` and ``dv/tests/cases/lbist/chain``) names its
+configuration, run settings, expectations to load and, optionally, a ``scenario`` and chain
+defects; the runner (``test_top.py``, ``test_chains.py``) computes every expected value with the
+model and writes the bench's case file.
 
 ============== ===========================================================================
 scenario       what the bench does
@@ -161,10 +162,10 @@ Thirteen random cases come from a fixed seed in ``test_top.py``; the last seven 
 chains with matching CHAINLEN entries. A case's ``chain_cells`` and ``chain_lens`` give chains
 of other lengths and their CHAINLEN entries.
 
-Every bench compiles the bound checkers of ``dv/checkers``; their cover properties (a full
-pattern, an abort from CAPTURE, a STOP in DONE ignored, a checkpoint compare, a full mask table)
-are reached by the top cases. Targets are printed by the top cases as ``TARGET`` lines and checked
-by ``test_targets``.
+Every bench compiles the bound checkers of ``dv/common/checkers`` and ``dv/lbist/checkers``;
+their cover properties (a full pattern, an abort from CAPTURE, a STOP in DONE ignored, a
+checkpoint compare, a full mask table) are reached by the top cases. Targets are printed by the
+top cases as ``TARGET`` lines and checked by ``test_targets``.
 
 Mutants
 -------
@@ -174,16 +175,16 @@ one-line RTL faults, each a deliberate test bug as old text, new text, the bench
 node that must catch it. ``dv/mutants/run_mutants.py`` first runs every listed test on an
 unmutated copy (a test that fails there makes the run fail), 4 at a time, on the benches of
 ``BUILD`` that ``make -q`` finds up to date and on benches built once in the copy for the rest;
-then, 4 at a time, copies rtl/, dv/, sw/, scripts/ and the Makefile to ``build/mutants/<id>``,
-replaces the old text (it must occur exactly once in its file), builds the one bench there and
-runs the test. Benches built by the runner take the Makefile's ``SIM_FLAGS`` (the same Verilator
-options, so the same design) with the generated C++ compiled at ``MUTANT_CXX_OPT`` (``-O0``)
-instead of Verilator's ``-Os``: a pad top bench at one job builds in 66 s instead of 216 s (186 s
-at ``-O1``), and the tests it runs take seconds either way. A failing test (an
-assertion, a model mismatch, a bound checker or the bench's cycle watchdog) is a kill; a build
-error or a wall-clock timeout is an error. It exits non-zero on an error or on a survivor that the
-table does not waive; results go to ``build/mutants/results.tsv``. The product RTL is never
-changed.
+then, 4 at a time, copies rtl/, dv/, sw/, scripts/, the Makefile and its fragments (``*.mk``) to
+``build/mutants/<id>``, replaces the old text (it must occur exactly once in its file), builds the
+one bench there and runs the test. Benches built by the runner take the Makefile's
+``SIM_FLAGS`` (the same Verilator options, so the same design) with the generated C++ compiled at
+``MUTANT_CXX_OPT`` (``-O0``) instead of Verilator's ``-Os``: a pad top bench at one job builds in
+66 s instead of 216 s (186 s at ``-O1``), and the tests it runs take seconds either way. A
+failing test (an assertion, a model mismatch, a bound checker or the bench's cycle watchdog) is a
+kill; a build error or a wall-clock timeout is an error. It exits non-zero on an error or on a
+survivor that the table does not waive; results go to ``build/mutants/results.tsv``. The product
+RTL is never changed.
 
 The lines were drawn once, from the tree of this release, and the table is not redrawn:
 
@@ -193,8 +194,8 @@ The lines were drawn once, from the tree of this release, and the table is not r
    shuf -n 15 --random-source=<(yes 20261219) build/draw/control.txt
    shuf -n 15 --random-source=<(yes 20261219) build/draw/datapath.txt
 
-Candidates are the statement lines of rtl/alb_*.v but the configuration tops: assignments and
-``if`` / ``else if`` lines, without declarations, port lists, generate conditions or
+Candidates are the statement lines of rtl/\*/alb_*.v but the configuration tops: assignments
+and ``if`` / ``else if`` lines, without declarations, port lists, generate conditions or
 ``begin``/``end`` lines, and only lines whose text is unique in their file (the table finds a line
 by its text). Control (553 lines) is every condition line and every assignment to a state,
 counter, handshake, enable, reset or steering flag (the list is ``CONTROL_TARGETS`` in the
@@ -230,15 +231,15 @@ Layout
 ------
 
 ``make pnr`` (release, outside CI) runs the stock OpenROAD flow on ``alb_lbist_pad``
-(``syn/pnr/config.mk``: the RTL through the slang front end, ``syn/alb_lbist.sdc`` unchanged,
-slow ss_100C_1v60 and fast ff_n40C_1v95 corners, no macros). ``syn/pnr/pnr_report.py`` reads the
-flow's reports and fails on an unrouted net, a router DRC violation, negative setup or hold slack
-at either corner, or a missing or unparsed figure. Then ``dv/netlist`` runs the routed netlist in
-Icarus with the kit's functional cell models: from every flop X, rst_n and TRST* are pulsed and
-scan_en, clk_en, chain_si, lbist_active and tdo_en must be known before every edge of both clocks
-for about 4,900 clk cycles; and one run: IDCODE, then a 20-pattern PASS on four 16-cell chain
+(``syn/lbist/pnr_config.mk``: the RTL through the slang front end, ``syn/lbist/alb_lbist.sdc``
+unchanged, slow ss_100C_1v60 and fast ff_n40C_1v95 corners, no macros). ``syn/pnr/pnr_report.py``
+reads the flow's reports and fails on an unrouted net, a router DRC violation, negative setup or
+hold slack at either corner, or a missing or unparsed figure. Then ``dv/lbist/netlist`` runs the
+routed netlist in Icarus with the kit's functional cell models: from every flop X, rst_n and
+TRST* are pulsed and scan_en, clk_en, chain_si, lbist_active and tdo_en must be known before every
+edge of both clocks for about 4,900 clk cycles; and one run: IDCODE, then a 20-pattern PASS on four 16-cell chain
 models with the model's signature, and FAIL against a wrong one. The top bench cannot take the
-netlist (it probes internal scopes), so ``dv/netlist/tb_alb_netlist_x.sv`` has its own JTAG
+netlist (it probes internal scopes), so ``dv/lbist/netlist/tb_alb_netlist_x.sv`` has its own JTAG
 sequence.
 
 Last run, ``make pnr`` on this release's RTL: 10,523 cells, 117,170 um2, 49.2% utilisation,

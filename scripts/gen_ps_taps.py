@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Writes rtl/alb_ps_taps.vh: phase-shifter tap sets {a, b, e} for 64 chains per PRPG width.
+# Writes rtl/lbist/alb_ps_taps.vh: phase-shifter tap sets {a, b, e} for 64 chains per PRPG width.
 # Fixed seed; within a width all sets are distinct, no two share two taps, and under the default
 # PRPG polynomial no chain's stream is another's shifted by fewer than MIN_SEPARATION bits.
 import pathlib
@@ -66,7 +66,7 @@ def main():
     lines.append("/* verilator lint_on UNUSEDPARAM */")
     lines.append("")
     lines.append("localparam [64*24-1:0] PS_TAPS = (PRPG_W == 64) ? PS_TAPS_W64 : PS_TAPS_W32;")
-    out = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "alb_ps_taps.vh"
+    out = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "lbist" / "alb_ps_taps.vh"
     out.write_text("\n".join(lines) + "\n")
 
 

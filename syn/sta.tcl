@@ -1,12 +1,14 @@
 # Timing of a synthesized configuration at one corner, in OpenROAD (OpenSTA inside it).
-# Environment: ALB_CFG, ALB_LIB, ALB_NETLIST, ALB_REPORT, ALB_PLATFORM (sky130hd platform folder).
+# Environment: ALB_BLOCK, ALB_CFG, ALB_LIB, ALB_NETLIST, ALB_REPORT, ALB_PLATFORM (sky130hd
+# platform folder). The top is alb_<block>_<cfg>, its constraints syn/<block>/alb_<block>.sdc.
+set block $::env(ALB_BLOCK)
 set cfg $::env(ALB_CFG)
 read_lef $::env(ALB_PLATFORM)/lef/sky130_fd_sc_hd.tlef
 read_lef $::env(ALB_PLATFORM)/lef/sky130_fd_sc_hd_merged.lef
 read_liberty $::env(ALB_LIB)
 read_verilog $::env(ALB_NETLIST)
-link_design alb_lbist_$cfg
-read_sdc syn/alb_lbist.sdc
+link_design alb_${block}_$cfg
+read_sdc syn/$block/alb_$block.sdc
 # Before placement the rst_n tree is one unbuffered net of a few thousand loads; place and route
 # buffers and times it. Here only data paths are timed.
 set_false_path -from [get_ports rst_n]

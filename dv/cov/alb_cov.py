@@ -1,6 +1,6 @@
 """Coverage run for `make coverage`: runs the pytest suites on the coverage builds, one coverage
 file per simulation, merges them with verilator_coverage and checks rtl/ line and branch coverage
-and the cover points of dv/checkers against their limits."""
+and the cover points of the dv/*/checkers against their limits."""
 
 import argparse
 import datetime
@@ -176,7 +176,7 @@ def main():
         where = (f.get("f", ""), int(f.get("l", 0)), int(f.get("n", 0)), f.get("o", ""))
         if f.get("t") in ("line", "branch") and where[0].startswith("rtl/"):
             code[where] += count
-        elif f.get("t") == "user" and where[0].startswith("dv/checkers/"):
+        elif f.get("t") == "user" and re.match(r"dv/[^/]+/checkers/", where[0]):
             covers[where] += count
 
     rules = read_exclusions(args.exclusions)
@@ -250,7 +250,7 @@ def main():
     if branch_pct < BRANCH_MIN:
         problems.append(f"branch coverage {branch_pct:.1f}% under {BRANCH_MIN:.0f}%")
     if not covers:
-        problems.append("no cover points in dv/checkers")
+        problems.append("no cover points in dv/*/checkers")
     if hit_covers < len(covers):
         problems.append(f"{len(covers) - hit_covers} cover points never hit")
     out += [f"FAIL: {p}" for p in problems]

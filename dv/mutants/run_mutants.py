@@ -12,7 +12,7 @@ import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
-COPIED = ("rtl", "dv", "sw", "scripts", "Makefile")
+COPIED = ("rtl", "dv", "sw", "scripts", "Makefile") + tuple(sorted(p.name for p in REPO.glob("*.mk")))
 BUILD_TIMEOUT_S = 1800
 TEST_TIMEOUT_S = 900
 COLUMNS = ("id", "class", "file", "old", "new", "bench", "test", "waiver")
@@ -53,7 +53,7 @@ def write_pools(out_dir):
     """Candidate lines (unique text within their file) split into control.txt and datapath.txt."""
     out_dir.mkdir(parents=True, exist_ok=True)
     pools = {"control": [], "datapath": []}
-    for path in sorted((REPO / "rtl").glob("alb_*.v")):
+    for path in sorted((REPO / "rtl").rglob("alb_*.v"), key=lambda p: p.name):  # the draw's order
         if path.name in ("alb_lbist_mcu.v", "alb_lbist_pad.v"):
             continue  # configuration tops
         lines = [line.strip() for line in path.read_text().splitlines()]
@@ -64,7 +64,7 @@ def write_pools(out_dir):
             target = re.sub(r"_(reg|next)$", "", TARGET.match(text).group(1))
             control = text.startswith(("if ", "end else if ")) or \
                 target in CONTROL_TARGETS.get(path.name, "").split()
-            pools["control" if control else "datapath"].append(f"rtl/{path.name}:{number}:{text}")
+            pools["control" if control else "datapath"].append(f"{path.relative_to(REPO)}:{number}:{text}")
     for name, rows in pools.items():
         (out_dir / f"{name}.txt").write_text("\n".join(rows) + "\n")
         print(f"{name}: {len(rows)} lines")

@@ -1,0 +1,211 @@
+# Logic BIST: benches, tests, fault grading, coverage, mutants, demo, synth and pnr; included by
+# the Makefile, whose variables it uses.
+
+LBIST_CONFIGS := mcu pad
+LINT_TOPS += $(addprefix lbist-,$(LBIST_CONFIGS))
+FORMAL_RUNS += alb_seq_se-d1 alb_seq_se-d2 alb_seq_se-d4 alb_seq_abort
+
+LBIST_RTL := $(RTL_COMMON) $(wildcard rtl/lbist/*.v rtl/lbist/*.vh) rtl/lbist/lbist.f \
+	rtl/lbist/mcu.f rtl/lbist/pad.f
+LBIST_SIM_FLAGS := $(SIM_FLAGS) -Irtl/lbist -Idv/lbist/top -Idv/lbist/checkers
+
+# ---------------------------------------------------------------- simulation binaries
+# Bound checkers: compiled into every bench; binds to units a bench lacks are ignored.
+CHECKERS := $(addprefix dv/common/checkers/,alb_tap_checker.sv alb_xing_checker.sv) \
+	$(addprefix dv/lbist/checkers/,alb_seq_checker.sv alb_prpg_checker.sv alb_cmp_checker.sv \
+	alb_cover.sv alb_binds.sv)
+TB_TOP := dv/lbist/top/tb_alb_top.sv dv/lbist/top/alb_tb_chain.sv dv/lbist/top/alb_tb_icg.sv \
+	$(CHECKERS)
+TB_DEPS := $(LBIST_RTL) $(wildcard dv/common/jtag/*.svh dv/common/checkers/*.sv \
+	dv/lbist/checkers/*.sv dv/lbist/top/*.sv dv/common/tap/*.sv dv/common/xing/*.sv \
+	dv/common/xing/*.v)
+
+$(BUILD)/top_mcu/Vtb_alb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -DALB_CFG_MCU -Mdir $(BUILD)/top_mcu -f rtl/lbist/mcu.f $(TB_TOP) \
+	  --top-module tb_alb_top -o Vtb_alb_top
+
+$(BUILD)/top_pad/Vtb_alb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -DALB_CFG_PAD -Mdir $(BUILD)/top_pad -f rtl/lbist/pad.f $(TB_TOP) \
+	  --top-module tb_alb_top -o Vtb_alb_top
+
+$(BUILD)/top_one/Vtb_alb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -DALB_CFG_ONE -Mdir $(BUILD)/top_one -f rtl/lbist/pad.f $(TB_TOP) \
+	  --top-module tb_alb_top -o Vtb_alb_top
+
+# OpenOCD bench: remote_bitbang server in C over DPI, mcu top with chain models.
+OCD_TB := dv/lbist/ocd/tb_alb_ocd.sv dv/lbist/top/alb_tb_chain.sv dv/lbist/top/alb_tb_icg.sv \
+	dv/lbist/ocd/alb_rbb.c $(CHECKERS)
+
+$(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/lbist/ocd/*.sv dv/lbist/ocd/*.c)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -Mdir $(BUILD)/ocd_mcu -f rtl/lbist/mcu.f $(OCD_TB) \
+	  --top-module tb_alb_ocd -o Vtb_alb_ocd
+
+# Unit benches of alb_tap and alb_xing (the crossing bench uses a random-latency alb_sync model).
+# Built here while the two units take the LBIST's definitions and checkers.
+UNIT_FLAGS := $(LBIST_SIM_FLAGS) -Wno-ZERODLY
+TAP_SRC := rtl/common/alb_sync.v rtl/common/alb_rst_sync.v rtl/common/alb_tap.v \
+	dv/common/tap/tb_alb_tap.sv $(CHECKERS)
+XING_SRC := dv/common/xing/alb_sync_rand.v rtl/common/alb_rst_sync.v rtl/common/alb_xing.v \
+	dv/common/xing/tb_alb_xing.sv $(CHECKERS)
+
+$(BUILD)/tap_mcu/Vtb_alb_tap $(BUILD)/tap_pad/Vtb_alb_tap: $(BUILD)/tap_%/Vtb_alb_tap: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(UNIT_FLAGS) $(if $(filter pad,$*),+define+ALB_PAD) -Mdir $(BUILD)/tap_$* \
+	  $(TAP_SRC) --top-module tb_alb_tap -o Vtb_alb_tap
+
+$(BUILD)/xing_mcu/Vtb_alb_xing $(BUILD)/xing_pad/Vtb_alb_xing: $(BUILD)/xing_%/Vtb_alb_xing: $(TB_DEPS)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(UNIT_FLAGS) $(if $(filter pad,$*),+define+ALB_PAD) -Mdir $(BUILD)/xing_$* \
+	  $(XING_SRC) --top-module tb_alb_xing -o Vtb_alb_xing
+
+UNIT_SIMS := $(foreach c,mcu pad,$(BUILD)/tap_$(c)/Vtb_alb_tap $(BUILD)/xing_$(c)/Vtb_alb_xing)
+
+# Fixture benches, at the mcu (16x16, 32 x 12, 4 domains) and pad (8x8, 4 x 64, 1 domain) sizes.
+FX_RTL := dv/lbist/fixture/alb_fx_scan_cell.v dv/lbist/fixture/alb_fx_mul.v \
+	dv/lbist/fixture/alb_fx_top.v
+FX_MCU := -GWIDTH=16 -GNUM_CHAINS=32 -GCHAIN_LEN=12 -GNUM_DOMAINS=4
+FX_PAD := -GWIDTH=8 -GNUM_CHAINS=4 -GCHAIN_LEN=64 -GNUM_DOMAINS=1
+
+define fx_bench
+$$(BUILD)/fx_$(1)_$(2)/Vtb_fx_$(1): $$(FX_RTL) dv/lbist/fixture/tb_fx_$(1).sv dv/lbist/top/alb_tb_icg.sv
+	@mkdir -p $$(BUILD)
+	$$(VERILATOR) $$(LBIST_SIM_FLAGS) $(3) -Mdir $$(BUILD)/fx_$(1)_$(2) $$(FX_RTL) \
+	  dv/lbist/top/alb_tb_icg.sv dv/lbist/fixture/tb_fx_$(1).sv --top-module tb_fx_$(1) -o Vtb_fx_$(1)
+endef
+$(eval $(call fx_bench,smoke,mcu,$(FX_MCU)))
+$(eval $(call fx_bench,smoke,pad,$(FX_PAD)))
+$(eval $(call fx_bench,shift,mcu,$(FX_MCU)))
+$(eval $(call fx_bench,shift,pad,$(FX_PAD)))
+FX_SIMS := $(foreach b,smoke shift,$(foreach c,mcu pad,$(BUILD)/fx_$(b)_$(c)/Vtb_fx_$(b)))
+
+# Fault injection: the fixture's gate netlist under alb_lbist_mcu, one stuck-at pin forced per
+# run (+fault=<n>) from the force file alb_faults.py writes for the committed sample.
+INJECT_DIR := $(BUILD)/inject_mcu
+FX_NETLIST_MCU := $(BUILD)/fixture_mcu/alb_fx_netlist.v
+FAULT_SAMPLE := dv/tests/cases/lbist/fault/mcu_sample.txt
+INJECT_TB := dv/lbist/fault/tb_alb_inject.sv dv/lbist/fixture/alb_fx_gates.v \
+	dv/lbist/top/alb_tb_icg.sv $(CHECKERS)
+
+$(FX_NETLIST_MCU): $(FX_RTL) dv/lbist/fixture/netlist.ys $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -c "import sys; sys.path.insert(0, 'dv/lbist/model'); \
+	  import alb_fixture; alb_fixture.build_netlist('mcu')"
+	touch $@
+
+$(INJECT_DIR)/alb_fault_forces.svh: $(FX_NETLIST_MCU) $(FAULT_SAMPLE) dv/lbist/fault/alb_faults.py
+	@mkdir -p $(INJECT_DIR)
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) dv/lbist/fault/alb_faults.py forces --config mcu \
+	  --faults $(FAULT_SAMPLE) --out $@
+
+$(INJECT_DIR)/Vtb_alb_inject: $(TB_DEPS) $(INJECT_TB) $(FX_NETLIST_MCU) $(INJECT_DIR)/alb_fault_forces.svh
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -I$(INJECT_DIR) -Mdir $(INJECT_DIR) -f rtl/lbist/mcu.f \
+	  $(FX_NETLIST_MCU) $(INJECT_TB) --top-module tb_alb_inject -o Vtb_alb_inject
+
+# Top bench with the multiplier fixture in place of the chain models.
+TB_FX := $(FX_RTL)
+
+$(BUILD)/top_mcu_fx/Vtb_alb_top: $(TB_DEPS) $(TB_FX)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -DALB_CFG_MCU -DALB_FIXTURE -Mdir $(BUILD)/top_mcu_fx \
+	  -f rtl/lbist/mcu.f $(TB_FX) $(TB_TOP) --top-module tb_alb_top -o Vtb_alb_top
+
+$(BUILD)/top_pad_fx/Vtb_alb_top: $(TB_DEPS) $(TB_FX)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -DALB_CFG_PAD -DALB_FIXTURE -Mdir $(BUILD)/top_pad_fx \
+	  -f rtl/lbist/pad.f $(TB_FX) $(TB_TOP) --top-module tb_alb_top -o Vtb_alb_top
+
+# OpenOCD bench on the 16x16 fixture.
+$(BUILD)/ocd_mcu_fx/Vtb_alb_ocd: $(TB_DEPS) $(TB_FX) $(wildcard dv/lbist/ocd/*.sv dv/lbist/ocd/*.c)
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(LBIST_SIM_FLAGS) -DALB_FIXTURE -Mdir $(BUILD)/ocd_mcu_fx -f rtl/lbist/mcu.f \
+	  $(FX_RTL) $(OCD_TB) --top-module tb_alb_ocd -o Vtb_alb_ocd
+
+LBIST_SIMS := $(UNIT_SIMS) $(FX_SIMS) $(BUILD)/top_mcu/Vtb_alb_top $(BUILD)/top_pad/Vtb_alb_top \
+	$(BUILD)/top_one/Vtb_alb_top $(BUILD)/top_mcu_fx/Vtb_alb_top $(BUILD)/top_pad_fx/Vtb_alb_top \
+	$(BUILD)/ocd_mcu/Vtb_alb_ocd $(BUILD)/ocd_mcu_fx/Vtb_alb_ocd
+
+sims: $(LBIST_SIMS)
+
+# ---------------------------------------------------------------- test
+# The shared units' benches (dv/common) and the LBIST's, but for fault grading and the netlist.
+.PHONY: test-lbist fault-lbist coverage-lbist mutants-lbist demo-lbist synth-lbist pnr-lbist
+test: test-lbist
+test-lbist: $(LBIST_SIMS) $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/common dv/lbist \
+	  --ignore=dv/lbist/fault --ignore=dv/lbist/netlist
+
+# Fault grading of the mcu fixture (minutes): kyupy coverage after 4,096 patterns, and the
+# 200 sampled faults injected into the netlist under the RTL, against kyupy's verdicts.
+fault: fault-lbist
+fault-lbist: $(VENV)/.installed $(BUILD)/inject_mcu/Vtb_alb_inject
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/lbist/fault
+
+# ---------------------------------------------------------------- coverage
+# Line and branch coverage of rtl/ and the checkers' cover points. The same benches built with
+# --coverage-line --coverage-user (dv/cov/alb_cov.vlt keeps dv/ out), run by their pytest suites;
+# dv/cov/alb_cov.py gives each run its own coverage file, merges them and checks the figures.
+# Fixture, OpenOCD, one-chain and Icarus cases are left out for time (doc/verification.rst).
+COV_BUILD := $(BUILD)/cov
+COV_SIMS := $(COV_BUILD)/tap_mcu/Vtb_alb_tap $(COV_BUILD)/xing_mcu/Vtb_alb_xing \
+	$(COV_BUILD)/top_mcu/Vtb_alb_top $(COV_BUILD)/top_pad/Vtb_alb_top
+COV_TESTS := dv/common/tap/test_tap.py dv/common/xing/test_xing.py dv/lbist/top/test_top.py \
+	dv/lbist/top/test_chains.py
+COV_SELECT := not pad- and not _fx and not one_pass and not x4_
+
+coverage: coverage-lbist
+coverage-lbist: $(VENV)/.installed
+	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) VENV=$(VENV) JOBS=$(JOBS) \
+	  "SIM_FLAGS=$(SIM_FLAGS) --coverage-line --coverage-user dv/cov/alb_cov.vlt" $(COV_SIMS)
+	$(PYTHON) dv/cov/alb_cov.py --build $(COV_BUILD) --sims $(COV_SIMS) --jobs $(JOBS) \
+	  --exclusions dv/cov/exclusions.txt -- -p no:cacheprovider $(COV_TESTS) -k "$(COV_SELECT)"
+
+# ---------------------------------------------------------------- mutants
+# The planted one-line faults of dv/mutants/mutants.tsv, each applied to a copy of the tree under
+# $(BUILD)/mutants/<id> and run against its test, 4 at a time (doc/verification.rst). Mutant
+# benches keep SIM_FLAGS but compile their C++ at MUTANT_CXX_OPT; the unmutated baseline reuses
+# the benches of $(BUILD) that are up to date.
+MUTANT_CXX_OPT ?= -O0
+mutants: mutants-lbist
+mutants-lbist: $(VENV)/.installed
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --venv $(abspath $(VENV)) --jobs 4 \
+	  --reuse $(abspath $(BUILD)) --cxx-opt="$(MUTANT_CXX_OPT)"
+
+demo: demo-lbist
+demo-lbist: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/lbist/top -s \
+	  -k "test_top and mcu_pass and not ckpts and not masked"
+
+# ---------------------------------------------------------------- synthesis and timing (outside CI)
+synth: synth-lbist
+synth-lbist: $(addprefix synth-lbist-,$(LBIST_CONFIGS))
+
+LBIST_SYNTH := $(BUILD)/synth/lbist
+
+synth-lbist-%: $(LBIST_RTL) syn/synth.tcl syn/sta.tcl syn/lbist/alb_lbist.sdc
+	@mkdir -p $(LBIST_SYNTH)
+	ALB_BLOCK=lbist ALB_CFG=$* ALB_LIB=$(LIB_SLOW) ALB_OUT=$(LBIST_SYNTH) \
+	  $(YOSYS) -q -l $(LBIST_SYNTH)/$*.yosys.log -c syn/synth.tcl
+	for corner in slow fast; do \
+	  lib=$(LIB_SLOW); [ $$corner = fast ] && lib=$(LIB_FAST); \
+	  ALB_BLOCK=lbist ALB_CFG=$* ALB_LIB=$$lib ALB_NETLIST=$(LBIST_SYNTH)/$*.v \
+	    ALB_REPORT=$(LBIST_SYNTH)/$*.$$corner.sta ALB_PLATFORM=$(PLATFORM) \
+	    openroad -no_init -exit syn/sta.tcl > $(LBIST_SYNTH)/$*.$$corner.log || exit 1; \
+	done
+	@grep -E "Chip area" $(LBIST_SYNTH)/$*.stat
+	@for corner in slow fast; do echo "$* $$corner:"; grep -E "^(wns|tns|worst slack)" $(LBIST_SYNTH)/$*.$$corner.sta; done
+
+# ---------------------------------------------------------------- layout (release, outside CI)
+# The stock OpenROAD flow takes pad to a routed layout in $(BUILD)/pnr; the figures are checked
+# from the flow's reports, then the routed netlist runs the Icarus checks of dv/lbist/netlist.
+PNR_WORK := $(abspath $(BUILD))/pnr
+
+pnr: pnr-lbist
+pnr-lbist: $(VENV)/.installed
+	@mkdir -p $(PNR_WORK)
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+	  DESIGN_CONFIG=$(abspath syn/lbist/pnr_config.mk) WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS) finish
+	$(PYTHON) syn/pnr/pnr_report.py --work $(PNR_WORK) --design alb_lbist_pad
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -s -p no:cacheprovider dv/lbist/netlist

@@ -1,0 +1,2 @@
+-f rtl/lbist/lbist.f
+rtl/lbist/alb_lbist_mcu.v

@@ -1,2 +1,0 @@
--f rtl/alb_lbist.f
-rtl/alb_lbist_mcu.v

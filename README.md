@@ -44,17 +44,17 @@ It generates no clock: the chip's clock gates take its enables.
   BAD_SEQUENCE and SHORT per chain with measured lengths, judged against each chain's own length
   (chains may differ; CHAINLEN sets the shorter ones); configuration checks and sticky access
   flags.
-- OpenOCD Tcl layer `sw/alb_lbist.tcl` (`lbist_config`, `lbist_chain_len`, `lbist_mask`,
-  `lbist_expect`, `lbist_run`, `lbist_status`, `lbist_stop`, `lbist_diag`) and C register header `sw/alb_lbist_regs.h`; tested
+- OpenOCD Tcl layer `sw/lbist/alb_lbist.tcl` (`lbist_config`, `lbist_chain_len`, `lbist_mask`,
+  `lbist_expect`, `lbist_run`, `lbist_status`, `lbist_stop`, `lbist_diag`) and C register header `sw/lbist/alb_lbist_regs.h`; tested
   from OpenOCD over remote_bitbang against the mcu top with chain models and with the 16x16
-  multiplier fixture (`dv/ocd`).
+  multiplier fixture (`dv/lbist/ocd`).
 - Verification: unit benches for the TAP and the crossing, top-level cases on both
   configurations (run control, TAP corner cases, chain defects, X sources, targets, the fixture),
   bound SVA checkers in every bench, a NumPy reference model, kyupy fault grading of the fixture,
   and SymbiYosys proofs (`doc/verification.rst`).
 
 Configurations: `mcu` (32 chains of up to 1,024 cells, 64-bit PRPG and MISR, 4 domains) and `pad`
-(4 chains of up to 64 cells, 32-bit, 1 domain); file lists `rtl/mcu.f`, `rtl/pad.f`.
+(4 chains of up to 64 cells, 32-bit, 1 domain); file lists `rtl/lbist/mcu.f`, `rtl/lbist/pad.f`.
 
 ## Use
 
@@ -96,13 +96,13 @@ Synthesis timing is before placement: wire-load models, ideal clocks, high-fanou
 OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed; its hold slack (-0.31 ns,
 fast corner) is left to the layout, which meets hold on pad. The mcu layout is not run. The fault figures are
 kyupy 0.0.5's collapsed stuck-at faults of the fixture's Yosys netlist, scan-cell pins included;
-kyupy 0.0.5 has no fault collapsing, so `dv/fault/alb_faults.py` collapses by structural
+kyupy 0.0.5 has no fault collapsing, so `dv/lbist/fault/alb_faults.py` collapses by structural
 equivalence. `make check` took 55 minutes in a fresh clone on 8 cores (`.ci/run`): lint, elab
 and test about 23 (with a layout finishing beside it), formal under 1, fault 5, coverage 15,
 mutants 11.
 
 ## Documents
 
-`doc/spec.rst` (specification), `doc/units.rst` (unit interfaces), `doc/verification.rst` (test
-plan), `doc/fixture.rst` (the multiplier fixture), `doc/design_review.rst`,
-`doc/known_issues.rst` (what is not built or not met yet).
+`doc/lbist/spec.rst` (specification), `doc/lbist/units.rst` (unit interfaces),
+`doc/verification.rst` (test plan), `doc/lbist/fixture.rst` (the multiplier fixture),
+`doc/design_review.rst`, `doc/known_issues.rst` (what is not built or not met yet).
