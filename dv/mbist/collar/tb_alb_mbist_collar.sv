@@ -720,9 +720,10 @@ module tb_alb_mbist_collar;
           first_rec_m[rec[FREC_PASS_BIT]]   = rec;
         end
       end
-      if (run_start) begin
+      if (run_start) begin  // clears the first fails and empties the FIFO
         first_valid_m[0] = 1'b0;
         first_valid_m[1] = 1'b0;
+        fifo_count_m = 0;
       end
       test_mode_m = test_en;
     end
@@ -1104,20 +1105,21 @@ module tb_alb_mbist_collar;
     rows_used[1] = -1;
     ios_used[0] = -1;
     ios_used[1] = -1;
+    // A slot within the spare counts keeps its row or IO, enabled or not.
     for (int r = 0; r < MEM_SPARE_ROWS; r++) begin
       value = below(ROWS);
+      word[RW_ROWS_LSB+r*RW_ROW_SLOT_W+1+:ROW_W] = ROW_W'(value);
       if (below(3) != 0 && value != rows_used[0]) begin
         rows_used[r] = value;
         word[RW_ROWS_LSB+r*RW_ROW_SLOT_W] = 1'b1;
-        word[RW_ROWS_LSB+r*RW_ROW_SLOT_W+1+:ROW_W] = ROW_W'(value);
       end
     end
     for (int c = 0; c < MEM_SPARE_IOS; c++) begin
       value = below(W);
+      word[RW_IOS_LSB+c*RW_IO_SLOT_W+1+:IO_W] = IO_W'(value);
       if (below(3) != 0 && value != ios_used[0]) begin
         ios_used[c] = value;
         word[RW_IOS_LSB+c*RW_IO_SLOT_W] = 1'b1;
-        word[RW_IOS_LSB+c*RW_IO_SLOT_W+1+:IO_W] = IO_W'(value);
       end
     end
     return word;
@@ -1140,6 +1142,7 @@ module tb_alb_mbist_collar;
   int total_drops = 0;
   int total_reads = 0;
   int total_cancels = 0;
+  int total_left = 0;  // runs that left records for the next RUN to empty
   int total_resets = 0;
 
   bit run_setup_skip = 1'b0;
@@ -1150,6 +1153,8 @@ module tb_alb_mbist_collar;
     int faults;
     bit stop_cancel;
     bit stop_reset;
+    bit leave_records;
+    int run_pop;
     bit repair_on;
     int stop_at;
     int first;
@@ -1164,8 +1169,12 @@ module tb_alb_mbist_collar;
       nxt_rep_word = random_repair_word();
       idle_cycle();
     end
-    if (chance(15)) begin
+    if (chance(15)) begin  // with a write in the same cycle, the write wins
       nxt_rep_verified = 1'b1;
+      if (chance(30)) begin
+        nxt_rep_wr   = 1'b1;
+        nxt_rep_word = random_repair_word();
+      end
       idle_cycle();
     end
     if (!run_setup_skip && chance(
@@ -1200,14 +1209,15 @@ module tb_alb_mbist_collar;
     run_pass = below(2);
     run_bg = chance(50) ? -1 : below(8);
     element = 0;
-    pop_percent = chance(50) ? 100 : (chance(50) ? 50 : 10);
+    run_pop = chance(50) ? 100 : (chance(50) ? 50 : 10);
     kind = run % 6;
     stop_cancel = (kind == 4);
     stop_reset = (kind == 5);
-    if (stop_cancel) pop_percent = 100;  // a maybe-killed fail is then seen at the FIFO head
+    if (stop_cancel) run_pop = 100;  // a maybe-killed fail is then seen at the FIFO head
     reset_counts();
     nxt_run_start = 1'b1;
     idle_cycle();
+    pop_percent = run_pop;  // (no pop at the RUN edge, which may empty the FIFO)
     nxt_test_en = 1'b1;
     repeat (2) idle_cycle();
     ops = 100 + below(400);
@@ -1238,9 +1248,20 @@ module tb_alb_mbist_collar;
       repeat (below(3)) idle_cycle();
       nxt_rst_n = 1'b1;
     end
-    drain();
-    nxt_test_en = 1'b0;
-    end_of_run(!stop_cancel, !stop_cancel && !stop_reset);
+    leave_records = (kind == 2 && (run / 6) % 2 == 0);
+    if (leave_records) begin
+      // Records left in the FIFO: the next RUN empties it.
+      pop_percent = 0;
+      while (edge_n - last_issue_edge <= RL + 8) idle_cycle();
+      if (fifo_count_m != 0) total_left++;
+      nxt_test_en = 1'b0;
+      repeat (3) idle_cycle();
+    end else begin
+      drain();
+      nxt_test_en = 1'b0;
+      end_of_run(!stop_cancel, !stop_cancel && !stop_reset);
+    end
+    pop_percent = leave_records ? 0 : 100;
     total_fails += fail_count;
     total_drops += drop_m;
     total_reads += test_reads;
@@ -1315,7 +1336,8 @@ module tb_alb_mbist_collar;
     repeat (10) idle_cycle();
     $write("collar %0s: %0d runs, %0d test reads, %0d fails, %0d dropped, ", GEOMETRY, runs,
            total_reads, total_fails, total_drops);
-    $display("%0d cancels, %0d resets, %0d X/Z reads", total_cancels, total_resets, xz_reads);
+    $display("%0d cancels, %0d resets, %0d X/Z reads, %0d left for the next RUN", total_cancels,
+             total_resets, xz_reads, total_left);
     if (errors != 0 || checks == 0)
       $fatal(
           1,

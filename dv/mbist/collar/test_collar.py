@@ -17,16 +17,19 @@ SEEDS = range(1, 7)
 ICARUS_RUNS = {"sram1": 6, "sram3": 12}
 TIMEOUT_S = 600
 SUMMARY = re.compile(r"collar (\w+): (\d+) runs, (\d+) test reads, (\d+) fails, (\d+) dropped, "
-                     r"(\d+) cancels, (\d+) resets, (\d+) X/Z reads")
+                     r"(\d+) cancels, (\d+) resets, (\d+) X/Z reads, "
+                     r"(\d+) left for the next RUN")
 
 
 def summary(log, cfg, seed):
     assert f"PASS tb_alb_mbist_collar {cfg} seed={seed}" in log, log[-3000:]
     found = SUMMARY.search(log)
     assert found, log[-3000:]
-    runs, reads, fails, drops, cancels, resets, xz = (int(v) for v in found.groups()[1:])
-    # The runs must have exercised what they claim: fails, drops, a cancel and a reset.
+    runs, reads, fails, drops, cancels, resets, xz, left = (int(v) for v in found.groups()[1:])
+    # The runs must have exercised what they claim: fails, a cancel, a reset, records left in
+    # the FIFO for the next RUN to empty (with enough runs).
     assert reads > 0 and fails > 0 and cancels > 0 and resets > 0, found.group(0)
+    assert runs < 12 or left > 0, found.group(0)
     return drops, xz
 
 
