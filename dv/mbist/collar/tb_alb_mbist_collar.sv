@@ -821,25 +821,13 @@ module tb_alb_mbist_collar;
       check_outputs(entered, rec, drop_now);
       check_busy();
     end
-    if (trace)
-      $display(
-          "edge %0d: tm %b m_ce %b we %b addr %0d rdata %h | fail %b entered %b | fifo %b/%0d pop %b drop %b credit %0d busy %b | op %b",
-          edge_n,
-          test_mode_m,
-          m_ce,
-          m_we,
-          m_addr,
-          m_rdata,
-          fail_valid,
-          entered,
-          fifo_valid,
-          fifo_count_m,
-          pop_now,
-          fifo_drop,
-          credit_ret,
-          busy,
-          op_valid
-      );
+    if (trace) begin
+      $write("edge %0d: tm %b m_ce %b we %b addr %0d rdata %h | ", edge_n, test_mode_m, m_ce, m_we,
+             m_addr, m_rdata);
+      $display("fail %b entered %b | fifo %b/%0d pop %b drop %b credit %0d busy %b | op %b",
+               fail_valid, entered, fifo_valid, fifo_count_m, pop_now, fifo_drop, credit_ret, busy,
+               op_valid);
+    end
     if (!rst_n) add_kill(edge_n, edge_n);
     update_model(entered, rec, pop_now, drop_now);
     apply_inputs();
