@@ -431,8 +431,8 @@ proc _mbist_mems {cmd value} {
     if {[string match -nocase 0x* $value]} {
         set mask [_mbist_number $cmd -mems $value]
         if {$mask == 0 || $mask >= (1 << $nm)} {
-            error "$cmd: -mems mask $value is out of range 0x1..[format 0x%x [expr {(1 << $nm) - 1}]]\
-                ($nm SRAMs)"
+            set all [format 0x%x [expr {(1 << $nm) - 1}]]
+            error "$cmd: -mems mask $value is out of range 0x1..$all ($nm SRAMs)"
         }
         return $mask
     }

@@ -311,25 +311,29 @@ puts [llength $::calls]
 
 
 def status_capture(cfg, **fields):
-    """STATUS capture from the model's layout: named fields, mem as [(failed, rstat, unverified)]."""
+    """STATUS capture from the model's layout: named fields, mem as
+    [(failed, rstat, unverified)] per SRAM."""
     f = model.layout(cfg)
     base = f["STAT_FIELDS_LSB"]
     pos = dict(state=(base + f["SW_STATE_LSB"], model.STATE_W),
                verdict=(base + f["SW_VERDICT_LSB"], model.VERDICT_W),
                err_code=(base + f["SW_ERR_CODE_LSB"], model.ERR_W),
-               access=(base + f["SW_ACCESS_LSB"], model.ACC_W), source=(base + f["SW_SOURCE_BIT"], 1),
+               access=(base + f["SW_ACCESS_LSB"], model.ACC_W),
+               source=(base + f["SW_SOURCE_BIT"], 1),
                run_count=(base + f["SW_RUN_CNT_LSB"], model.RUN_CNT_W),
                fuse_err=(base + f["SW_FUSE_ERR_BIT"], 1), pass_=(base + f["SW_PASS_BIT"], 1),
                fails=(base + f["SW_FAILS_LSB"], model.FAIL_CNT_W),
                log_level=(base + f["SW_LOG_LEVEL_LSB"], f["LOG_CNT_W"]),
-               log_ovf=(base + f["SW_LOG_OVF_BIT"], 1), progress=(f["STAT_PROGRESS_LSB"], model.PROGRESS_W),
+               log_ovf=(base + f["SW_LOG_OVF_BIT"], 1),
+               progress=(f["STAT_PROGRESS_LSB"], model.PROGRESS_W),
                result=(0, model.RESULT_W))
     value = 0
     for name, v in fields.items():
         if name == "mem":
             for k, (failed, rstat, unverified) in enumerate(v):
                 lsb = base + f["SW_MEM_LSB"] + k * f["MSTAT_W"]
-                value |= (failed << (lsb + f["MSTAT_FAILED_BIT"])) | (rstat << (lsb + f["MSTAT_RSTAT_LSB"])) \
+                value |= (failed << (lsb + f["MSTAT_FAILED_BIT"])) \
+                    | (rstat << (lsb + f["MSTAT_RSTAT_LSB"])) \
                     | (unverified << (lsb + f["MSTAT_UNVERIFIED_BIT"]))
             continue
         lsb, width = pos[name]
@@ -598,13 +602,15 @@ def test_diag_decoding(header):
         items[index] = diag_capture(cfg, index, test | (verify << f["DCNT_VERIFY_LSB"]))
     first = dict(addr=0x123, vec=0x10, elem=1, op=1, bg=0, **{"pass": 0})
     index = model.diag_index(model.DIAG_CLASS_FIRST, 2 * 2 + 0)
-    items[index] = diag_capture(cfg, index, 1 | (model.pack_record(cfg, first) << f["DFIRST_REC_LSB"]))
+    items[index] = diag_capture(cfg, index,
+                                1 | (model.pack_record(cfg, first) << f["DFIRST_REC_LSB"]))
     word = model.repair_word(cfg, 1, rows=[(1, 17), (1, 300)], ios=[(1, 31)])
     index = model.diag_index(model.DIAG_CLASS_SOLUTION, 0)
     items[index] = diag_capture(cfg, index, 0b11 | (word << f["DSOL_WORD_LSB"]))
     index = model.diag_index(model.DIAG_CLASS_SOLUTION, 1)
     items[index] = diag_capture(cfg, index, 0b01)  # analysed, no repair exists
-    status = status_capture(cfg, state=model.ST_DONE, verdict=model.VERDICT_FAIL, log_level=len(log))
+    status = status_capture(cfg, state=model.ST_DONE, verdict=model.VERDICT_FAIL,
+                            log_level=len(log))
     tcl_items = " ".join(f"{i} {v:#x}" for i, v in items.items())
     out = run_tcl(f"""
 set ::status_default {status:#x}
