@@ -176,3 +176,17 @@ def test_parsers_reject_garbage():
     with pytest.raises(ValueError):
         verilog_value("{8'd1, 3}")
     assert verilog_value("{8'd8, 8'd10}") == (8 << 8) | 10
+
+
+def test_header_sits_beside_the_lbist_one(tmp_path):
+    """A chip with both blocks includes both headers: no name of one redefines one of the other."""
+    assert shutil.which("gcc"), "gcc is required"
+    source = tmp_path / "both.c"
+    source.write_text('#include "alb_lbist_regs.h"\n#include "alb_mbist_regs.h"\n'
+                      "int main(void) { return (int)(ALB_MBIST_IDCODE == ALB_IDCODE); }\n")
+    run(["gcc", "-std=c99", "-Wall", "-Wextra", "-Werror", "-I", str(REPO / "sw" / "lbist"),
+         "-I", str(REPO / "sw" / "mbist"), "-o", str(tmp_path / "both"), str(source)])
+    lbist_header = REPO / "sw" / "lbist" / "alb_lbist_regs.h"
+    lbist = set(re.findall(r"#define\s+(\w+)", lbist_header.read_text()))
+    mbist = set(re.findall(r"#define\s+(\w+)", HEADER.read_text()))
+    assert not lbist & mbist, f"defined in both: {sorted(lbist & mbist)}"
