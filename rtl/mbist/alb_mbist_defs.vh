@@ -159,9 +159,11 @@ localparam integer LOG_SEQ_LSB = LOG_REC_LSB + FREC_W;
 localparam integer LOG_W = LOG_SEQ_LSB + SEQ_W;
 
 // ---------------------------------------------------------------- repair word (per SRAM, the maxima's layout)
-// apply, then per spare row {en, row}, then per spare IO {en, IO}. Slots past an SRAM's own spare
-// count must be 0 in a written word.
+// apply, then per spare row {en, row}, then per spare IO {en, IO}, en at each slot's LSB. Slots
+// past an SRAM's own spare counts must be 0 in a written word.
 localparam integer RW_APPLY_BIT = 0;
+localparam integer RW_SLOT_EN_BIT = 0;  // within a slot
+localparam integer RW_SLOT_VALUE_LSB = RW_SLOT_EN_BIT + 1;  // the row or IO above it
 localparam integer RW_ROW_SLOT_W = 1 + ROW_W;
 localparam integer RW_ROWS_LSB = 1;
 localparam integer RW_IO_SLOT_W = 1 + IO_W;
