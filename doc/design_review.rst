@@ -80,8 +80,8 @@ R2  high Config path: req cleared on the TLR flag alone xing bench: 1-TCK TLR vi
 R3  high Only checkpoint 5 loaded, never reached (k =   PASS needs a compared expectation; since V3,     top: ``mcu_unreached_ckpt`` (verdict NONE)
          8, N = 1000): PASS on any die                  the final one (``final_compared``)
 R4  high LOST_WRITE carried only by the RUN bundle      alb_diag takes wr_control; CHECK samples 2       top: ``mcu_mask_short`` (ERROR ACCESS)
-         (EXPECT scan cut short, then RUN): never seen, cycles after the strobe
-         run gives PASS or NONE
+         (EXPECT scan cut short, then RUN): never       cycles after the strobe
+         seen, run gives PASS or NONE
 R5  med  Phase-shifter sets {a,b,e} and {a-1,b-1,e-1}   generator rejects sets closer than 2048 bits     ``scripts/gen_ps_taps.py`` (checked at
          give the same stream one bit apart             under the default polynomial                     generation)
 R6  med  CLEAR claimed to clear checkpoint valid bits   CLEAR clears the STATUS fields only; observed    ``mcu_clear_done``, ``pad_clear_done``
@@ -104,10 +104,10 @@ R14 med  TLR flag falls at a rising edge and TRST*      fixed by V2             
          sets it again before the falling edge; req
          resets and a late-resolving synchronizer lets
          it beat the flag: a bundle repeats
-R15 low  After reset, DIAG checkpoint items returned   DIAG masks the word with its valid bit           ``pad_reset_ckpt_data``
-         the unreset store's word beside valid 0 (X in
-         four-state simulation, old data after a clk
-         reset)
+R15 low  After reset, DIAG checkpoint items returned    DIAG masks the word with its valid bit           ``pad_reset_ckpt_data``
+         the unreset store's word beside valid 0 (X
+         in four-state simulation, old data after a
+         clk reset)
 === ==== ============================================== ================================================ =============================================
 
 Second review of the plan
@@ -144,3 +144,81 @@ V5  high mcu has 32 chains and 16 mask windows: an X    fixed: MASK_ENTRIES 32 o
                                                                                                          with an X on every chain; ``mcu_mask_full``
                                                                                                          (33 windows)
 === ==== ============================================== ================================================ =============================================
+
+MBIST architecture review
+-------------------------
+
+The memory BIST's plan was reviewed before any design work, from the requirements and the plan
+alone, by three reviewers with one part each (run control and the collar pipeline; repair
+analysis and the repair registers; algorithms, fault models, registers and the verification
+plan). They worked concrete cases by reading; nothing was built or simulated. All 27 findings
+were accepted and folded into the plan before the specification was written. The table lists
+each with what covers it in this build; findings about repair analysis, the repair modes, the
+fuse port and power-up self-repair are covered when those are built (Known issues).
+
+==== ==== ============================================ ============================================== ==============================================
+id   sev  failing case                                 fix                                            covered by
+==== ==== ============================================ ============================================== ==============================================
+MB1  high FIFO of 4 with a pipeline of 5 or 6: in log  per-collar credits at the controller; FIFO     collar bench (credits, the FIFO full rule);
+          mode all issue never starts (hang), or one   depth 8; pipeline depth 4 + READ_LAT by        SVA on credits (``alb_mbist_seq_checker``) and
+          record drops in the mode that keeps all      formula; drain bound in the run overhead       on FIFO occupancy and drops
+                                                                                                      (``alb_mbist_collar_checker``); the log mode
+                                                                                                      all top case comes with log mode all
+MB2  high power-up self-repair refused for the TAP's   self-repair run neither checks nor changes the with power-up self-repair
+          TAP_RESET flag                               access flags
+MB3  high soft repair on a repaired SRAM overwrites    run modes; analysis on the raw array; APPLY    with the repair modes
+          the held repair                              writes whole solutions
+MB4  high APPLY always applied: after a warm reset, in APPLY only in DONE after ANALYZE with valid    top: ``pad_bad_control`` (two command bits:
+          a run, on SRAMs not in it; RUN and APPLY in  solutions; one command per CONTROL write, else BAD_CONTROL; APPLY: BAD_APPLY); APPLY after
+          one write                                    BAD_CONTROL                                    rst_n and mid-run come with the repair modes
+MB5  high bisr_done never rises after a STOP, rst_n or pending flag and edge detector in the por_n    with power-up self-repair
+          an aborted TAP run: boot hangs               domain; run at any IDLE or DONE
+MB6  high a RUN one cycle after bisr_start silently    RUN_IGNORED; run source and run count in       top: ``mcu_run_ignored``, ``pad_run_ignored``
+          ignored; stale POP pops a new run's record   STATUS; records and POPs carry the run count   (RUN_IGNORED, run count); ``pad_pop`` (POP
+                                                                                                      naming another record ignored)
+MB7  high the target allowed 6 backgrounds, the set    target 7 x 10 x 4096 + 64                      ``test_targets``: TARGET lines of
+          has 7                                                                                       ``mcu_march_c`` and ``mcu_march_c_bg_set``
+MB8  med  checkerboard as set index 6: SRAM 3 (W = 16) checkerboard has its own code; a collar with   top: ``mcu_march_c_bg_set``,
+          never sees it                                no index k uses b0                             ``mcu_row_fast_bg_set`` against the model
+MB9  low  row-fast counted in SRAM 0's geometry        the op bus carries the counter; each collar    model tests (every geometry); collar bench
+                                                       maps it by its own geometry                    (both orders); ``mcu_row_fast_bg_set``
+MB10 high a defect in a used spare gives VERIFY_FAIL   declared limit                                 with the repair campaign; Known issues
+MB11 high BIRA fed from the FIFO misses dropped fails  BIRA on the compare register                   with the BIRA
+MB12 med  separate BIRA switch overwrites or halves a  one mode field                                 with the repair modes
+          repair
+MB13 high three writers of the repair registers        REPAIR writes refused during runs; fuse port   top: ``mcu_repair``, ``pad_repair`` (REPAIR
+                                                       ready low beside APPLY or REPAIR               refused during a run: WRITE_BUSY); the fuse
+                                                                                                      port comes with power-up self-repair
+MB14 high a ready/valid port cannot refuse a word;     every word checked, invalid ones write nothing top: ``mcu_repair``, ``pad_repair`` (invalid
+          out-of-range rows truncate                   and set BAD_REPAIR or fuse_err                 REPAIR words: nothing written, BAD_REPAIR);
+                                                                                                      model ``test_repair_word_rule``; fuse words
+                                                                                                      come with the fuse port
+MB15 med  STOP between APPLY and verify leaves an      ``unverified`` per SRAM                        ``mcu_repair``, ``pad_repair`` (set by a
+          unverified repair unreported                                                                write, kept by rst_n, cleared by por_n)
+MB16 med  verify-pass records indistinguishable        pass bit in every record; first fail per pass  record layout in every fault case; the verify
+                                                                                                      pass comes with the repair modes
+MB17 med  spare IO in spare rows left open             wrapper contract: row first, then IO; the      SRAM model bench (``test_sram``); model tests;
+                                                       spare IO spans every row                       campaign with the repair modes
+MB18 high repair target true by definition             per-SRAM status equals the model's; the SRAM   repair campaign, with the repair modes
+                                                       model checks the steering independently
+MB19 low  (R, C) pairs in no shipped configuration     BIRA bench sweeps all nine                     with the BIRA
+MB20 high the functional-path target has no limit      at most 1.0 ns port to port, slow corner       ``make synth`` (MBIST), outside CI
+MB21 high a no-cell address reading its neighbour's    a no-cell read returns all ones                ``mcu_fault_af_none``, ``pad_fault_af_none``;
+          value is never detected                                                                     model class tests
+MB22 med  intra-word coupling and state coupling order coupling applied after the operation; state    ``*_fault_cfin``, ``*_fault_cfid``,
+          left open                                    coupling after every operation                 ``*_fault_cfst``: the SV SRAM model and the
+                                                                                                      Python model agree
+MB23 med  write disturb and stuck-open depend on an    initial content file for both models; sense    every fault case loads its content file;
+          unknown initial content                      latch per IO from 0, kept across runs          ``*_fault_wdf``, ``*_fault_sof``; random cases
+                                                                                                      run twice with the latches carried over
+MB24 med  retention detection depends on P and on      retention algorithm listed element by element; ``*_fault_drf``, ``mcu_last_op_fail``,
+          tester stalls                                P away from the test's intervals               ``pad_last_op_fail``; campaign with the fault
+                                                                                                      campaign
+MB25 med  log interleaving unfixed                     depth 4 + READ_LAT; read latency per SRAM;     ``mcu_same_cycle_fails`` (exact order of four
+                                                       mode all compares per-SRAM sequences           SRAMs), ``mcu_log_overflow``
+MB26 med  498 of 500 lets two bugs ship                500 of 500                                     with the fault campaign
+MB27 med  the OpenRAM model drives X; a wrong latency  an X or Z read bit is a fail; no-X assertion   ``test_openram`` (Icarus); collar bench in
+          compares X and passes                        at the compare                                 Icarus with an SRAM that drives X; the four-
+                                                                                                      state top cases
+==== ==== ============================================ ============================================== ==============================================
+

@@ -89,7 +89,7 @@ tdo, tdo_en             out   tck  TDO and its enable, both on the falling edge
 mbist_active            out   clk  high while any collar may be in test mode: the chip holds the SRAMs' users
 bisr_start              in    clk  power-up self-repair request (rising edge)
 bisr_done, bisr_pass    out   clk  power-up self-repair finished, and every SRAM CLEAN or REPAIRED
-s_fuse_valid, _ready    in/out clk fuse load port, ready/valid
+s_fuse_valid            in    clk  fuse load port, ready/valid (``s_fuse_ready`` out)
 s_fuse_data             in    clk  fuse word: SRAM index and repair word
 fuse_err                out   clk  sticky: a fuse word was invalid
 s_ram<k>_ce, _we        in    clk  system request: chip enable, write enable

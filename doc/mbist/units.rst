@@ -96,7 +96,7 @@ mbist_active         out   1
 credit_ret           in    2 x NM       per collar, credits returned this cycle (0..2)
 collar_busy          in    NM           per collar: an op in flight or the FIFO not empty
 log_busy             in    1            from diag: the drain has not finished
-user_len, user_bad   (algo)             n of the user table; a pause element with p > 24
+user_len, user_bad   in    (algo)       n of the user table; a pause element with p > 24
 ==================== ===== ============ =====================================================
 
 Collar
