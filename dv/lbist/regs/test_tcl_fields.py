@@ -2,10 +2,12 @@
 specification's table): the register table per configuration, writes, replays and refusals, run
 under tclsh with irscan/drscan replaced by a recording stub."""
 
+import os
 import re
 import shutil
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 import pytest
@@ -54,12 +56,18 @@ proc scans {} {
 """
 
 
-def run_tcl(body):
+def run_tcl(body, tmp_dir=None):
+    """Runs the stub, the layer and body as one script file: tclsh reading standard input goes on
+    after an error and exits 0, a script file ends at the first one."""
     tclsh = shutil.which("tclsh")
     assert tclsh, "tclsh not installed"
-    script = STUB + f"source {{{TCL_LAYER}}}\n" + body
-    result = subprocess.run([tclsh], input=script, capture_output=True, text=True, timeout=60)
-    assert result.returncode == 0, result.stdout + result.stderr
+    with tempfile.NamedTemporaryFile("w", suffix=".tcl", delete=False, dir=tmp_dir) as script:
+        script.write(STUB + f"source {{{TCL_LAYER}}}\n" + body)
+    try:
+        result = subprocess.run([tclsh, script.name], capture_output=True, text=True, timeout=60)
+    finally:
+        os.unlink(script.name)
+    assert result.returncode == 0 and not result.stderr, result.stdout + result.stderr
     return result.stdout
 
 
