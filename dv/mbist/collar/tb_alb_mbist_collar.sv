@@ -394,19 +394,21 @@ module tb_alb_mbist_collar;
 
   // ---------------------------------------------------------------- expected repair port
   function automatic bit rep_row_en_m(input int r);
-    return rep_reg_m[RW_APPLY_BIT] && !repair_off && rep_reg_m[RW_ROWS_LSB+r*RW_ROW_SLOT_W];
+    return rep_reg_m[RW_APPLY_BIT] && !repair_off &&
+        rep_reg_m[RW_ROWS_LSB+r*RW_ROW_SLOT_W+RW_SLOT_EN_BIT];
   endfunction
 
   function automatic bit rep_io_en_m(input int c);
-    return rep_reg_m[RW_APPLY_BIT] && !repair_off && rep_reg_m[RW_IOS_LSB+c*RW_IO_SLOT_W];
+    return rep_reg_m[RW_APPLY_BIT] && !repair_off &&
+        rep_reg_m[RW_IOS_LSB+c*RW_IO_SLOT_W+RW_SLOT_EN_BIT];
   endfunction
 
   function automatic int rep_row_m(input int r);
-    return rep_reg_m[RW_ROWS_LSB+r*RW_ROW_SLOT_W+1+:ROW_W];
+    return rep_reg_m[RW_ROWS_LSB+r*RW_ROW_SLOT_W+RW_SLOT_VALUE_LSB+:ROW_W];
   endfunction
 
   function automatic int rep_io_m(input int c);
-    return rep_reg_m[RW_IOS_LSB+c*RW_IO_SLOT_W+1+:IO_W];
+    return rep_reg_m[RW_IOS_LSB+c*RW_IO_SLOT_W+RW_SLOT_VALUE_LSB+:IO_W];
   endfunction
 
   // ---------------------------------------------------------------- one rising edge
@@ -1096,18 +1098,18 @@ module tb_alb_mbist_collar;
     // A slot within the spare counts keeps its row or IO, enabled or not.
     for (int r = 0; r < MEM_SPARE_ROWS; r++) begin
       value = below(ROWS);
-      word[RW_ROWS_LSB+r*RW_ROW_SLOT_W+1+:ROW_W] = ROW_W'(value);
+      word[RW_ROWS_LSB+r*RW_ROW_SLOT_W+RW_SLOT_VALUE_LSB+:ROW_W] = ROW_W'(value);
       if (below(3) != 0 && value != rows_used[0]) begin
         rows_used[r] = value;
-        word[RW_ROWS_LSB+r*RW_ROW_SLOT_W] = 1'b1;
+        word[RW_ROWS_LSB+r*RW_ROW_SLOT_W+RW_SLOT_EN_BIT] = 1'b1;
       end
     end
     for (int c = 0; c < MEM_SPARE_IOS; c++) begin
       value = below(W);
-      word[RW_IOS_LSB+c*RW_IO_SLOT_W+1+:IO_W] = IO_W'(value);
+      word[RW_IOS_LSB+c*RW_IO_SLOT_W+RW_SLOT_VALUE_LSB+:IO_W] = IO_W'(value);
       if (below(3) != 0 && value != ios_used[0]) begin
         ios_used[c] = value;
-        word[RW_IOS_LSB+c*RW_IO_SLOT_W] = 1'b1;
+        word[RW_IOS_LSB+c*RW_IO_SLOT_W+RW_SLOT_EN_BIT] = 1'b1;
       end
     end
     return word;
