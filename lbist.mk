@@ -44,11 +44,11 @@ $(BUILD)/ocd_mcu/Vtb_alb_ocd: $(TB_DEPS) $(wildcard dv/lbist/ocd/*.sv dv/lbist/o
 	$(VERILATOR) $(LBIST_SIM_FLAGS) -Mdir $(BUILD)/ocd_mcu -f rtl/lbist/mcu.f $(OCD_TB) \
 	  --top-module tb_alb_ocd -o Vtb_alb_ocd
 
-# Unit benches of alb_tap and alb_xing (the crossing bench uses a random-latency alb_sync model).
-# Built here while the two units take the LBIST's definitions and checkers.
-UNIT_FLAGS := $(LBIST_SIM_FLAGS) -Wno-ZERODLY
+# Unit benches of the shared alb_tap (with the LBIST register map) and alb_xing (on the LBIST's
+# widths, with a random-latency alb_sync model).
+UNIT_FLAGS := $(LBIST_SIM_FLAGS) -Irtl/common -Wno-ZERODLY
 TAP_SRC := rtl/common/alb_sync.v rtl/common/alb_rst_sync.v rtl/common/alb_tap.v \
-	dv/common/tap/tb_alb_tap.sv $(CHECKERS)
+	rtl/lbist/alb_lbist_regmap.v dv/common/tap/tb_alb_tap.sv $(CHECKERS)
 XING_SRC := dv/common/xing/alb_sync_rand.v rtl/common/alb_rst_sync.v rtl/common/alb_xing.v \
 	dv/common/xing/tb_alb_xing.sv $(CHECKERS)
 

@@ -21,11 +21,15 @@ COLUMNS = ("id", "class", "file", "old", "new", "bench", "test", "waiver")
 # assignments to these targets (name without index and _reg/_next); every other line is datapath.
 CONTROL_TARGETS = {
     "alb_tap.v": "state ir shift_cnt result lost_write sel_len sel_top sel_live sel_writable "
-                 "sel_lost_on_drop sel_target tdo_en tlr upd_accept upd_target upd_lost_write "
-                 "max_len",
-    "alb_xing.v": "ack adopt busy capture hold_cnt publish req req_clear run_shown s_ack s_req "
-                  "tap_reset tlr_hold tlr_seen tlr_sync1 tlr_sync2 wr_config wr_mask wr_expect "
-                  "wr_control wr_diag wr_chain_len",
+                 "sel_lost_on_drop sel_clears_lost sel_target map_selected tdo_en tlr upd_accept "
+                 "upd_target upd_clears_lost upd_lost_write",
+    "alb_lbist_regmap.v": "map_hit map_len map_writable map_lost_on_drop map_clears_lost "
+                          "map_target",
+    "alb_lbist.v": "max_len wr_config wr_mask wr_expect wr_control wr_diag wr_chain_len "
+                   "status_run",
+    "alb_xing.v": "ack adopt busy capture hold_cnt publish req req_clear run_shown copy_run s_ack "
+                  "s_req tap_reset tlr_hold tlr_seen tlr_sync1 tlr_sync2 wr_strobe "
+                  "hold_target_onehot",
     "alb_seq.v": "abort aux capture_start cfg_applied check_fail clear_cmd clk_en compare_start "
                  "div_cnt flush_phase flush_start lbist_active lc_first lc_last len_term "
                  "misr_clear misr_step pat_idx pat_term pattern_shift patterns_done phase "

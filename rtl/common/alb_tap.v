@@ -1,15 +1,11 @@
-// IEEE 1149.1 TAP: state machine, 5-bit IR, one shared DR shift register, result field and the
-// TCK-side half of the config path (accept, target, payload, LOST_WRITE). TDO on the falling edge.
+// IEEE 1149.1 TAP core, shared by the blocks: state machine, IR, IDCODE and BYPASS, one DR shift
+// register with the length check, result field, LOST_WRITE and the TCK-side half of the config
+// path. The block's register map (map_*) decodes its private instructions. TDO on the falling edge.
 
 module alb_tap #(
-    parameter integer NUM_CHAINS = 32,
-    parameter integer MAX_CHAIN_LEN = 1024,
-    parameter integer PRPG_W = 64,
-    parameter integer MISR_W = 64,
-    parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 32,
-    parameter integer CKPT_DEPTH = 16,
-    parameter integer PATTERN_W = 16,
+    parameter integer DR_W = 165,  // the block's longest register
+    parameter integer TGT_W = 3,
+    parameter integer PAYLOAD_W = 165,
     parameter [31:0] IDCODE = 32'h1A1B_0001
 ) (
     tck,
@@ -20,16 +16,25 @@ module alb_tap #(
     tdo_en,
     tlr,
     tlr_next,
+    ir,
+    result,
+    map_hit,
+    map_len,
+    map_writable,
+    map_lost_on_drop,
+    map_clears_lost,
+    map_target,
+    map_capture,
     upd_accept,
     upd_target,
     upd_payload,
     upd_lost_write,
-    busy,
-    status_word,
-    progress
+    busy
 );
 
-  `include "alb_lbist_defs.vh"
+  `include "alb_tap_defs.vh"
+
+  localparam integer LEN_W = $clog2(DR_W + 1);
 
   input wire tck;
   input wire tms;
@@ -39,13 +44,20 @@ module alb_tap #(
   output wire tdo_en;
   output wire tlr;
   output wire tlr_next;
+  output wire [IR_W-1:0] ir;
+  output wire [RESULT_W-1:0] result;
+  input wire map_hit;
+  input wire [LEN_W-1:0] map_len;
+  input wire map_writable;
+  input wire map_lost_on_drop;
+  input wire map_clears_lost;
+  input wire [TGT_W-1:0] map_target;
+  input wire [DR_W-1:0] map_capture;
   output wire upd_accept;
   output wire [TGT_W-1:0] upd_target;
   output wire [PAYLOAD_W-1:0] upd_payload;
   output wire upd_lost_write;
   input wire busy;
-  input wire [STATUS_WORD_W-1:0] status_word;
-  input wire [PATTERN_W-1:0] progress;
 
   // ---------------------------------------------------------------- TAP states (1149.1 encoding)
   localparam integer TAP_STATE_W = 4;
@@ -67,29 +79,17 @@ module alb_tap #(
   localparam [TAP_STATE_W-1:0] TAP_UPDATE_IR = 4'hD;
 
   // ---------------------------------------------------------------- shared DR geometry
-  function integer max_len;
-    input integer a;
-    input integer b;
-    begin
-      max_len = (a > b) ? a : b;
-    end
-  endfunction
-
   localparam integer BYPASS_LEN = 1;
-  localparam integer WRITE_LEN_MAX = max_len(
-      max_len(CFG_LEN, MASK_LEN), max_len(max_len(EXP_LEN, CTL_LEN), CLEN_LEN)
-  );
-  localparam integer READ_LEN_MAX = max_len(max_len(STAT_LEN, DIAG_LEN), IDCODE_LEN);
-  localparam integer DR_W = max_len(WRITE_LEN_MAX, READ_LEN_MAX);
-  localparam integer CNT_W = $clog2(DR_W + 1);
-  localparam [CNT_W-1:0] CNT_SAT = DR_W[CNT_W-1:0];
-  localparam [DR_W-1:0] DR_ONE = {{(DR_W - 1) {1'b0}}, 1'b1};
-  localparam [DR_W-1:0] DR_ONES = {DR_W{1'b1}};
+  localparam [LEN_W-1:0] CNT_SAT = DR_W[LEN_W-1:0];
+  localparam [TGT_W-1:0] TGT_NONE = {TGT_W{1'b0}};  // target of a register the core decodes
 
-  // Elaboration check: 1149.1 requires IDCODE bit 0 to be 1.
+  // Elaboration checks: 1149.1 requires IDCODE bit 0 to be 1; the DR holds IDCODE and the payload.
   generate
     if (IDCODE[0] != 1'b1) begin : g_bad_idcode
       initial $error("alb_tap: IDCODE bit 0 must be 1");
+    end
+    if (DR_W < IDCODE_LEN || PAYLOAD_W > DR_W) begin : g_bad_dr_w
+      initial $error("alb_tap: DR_W must hold IDCODE and the payload");
     end
   endgenerate
 
@@ -112,8 +112,8 @@ module alb_tap #(
   reg [IR_W-1:0] ir_next;
   reg [DR_W-1:0] dr_reg;
   reg [DR_W-1:0] dr_next;
-  reg [CNT_W-1:0] shift_cnt_reg;
-  reg [CNT_W-1:0] shift_cnt_next;
+  reg [LEN_W-1:0] shift_cnt_reg;
+  reg [LEN_W-1:0] shift_cnt_next;
   reg [RESULT_W-1:0] result_reg;
   reg [RESULT_W-1:0] result_next;
   reg lost_write_reg;
@@ -121,6 +121,7 @@ module alb_tap #(
   reg upd_accept_reg;
   wire upd_accept_next;
   reg [TGT_W-1:0] upd_target_reg;
+  reg upd_clears_lost_reg;
   reg tdo_reg;
   reg tdo_next;
   reg tdo_en_reg;
@@ -213,97 +214,51 @@ module alb_tap #(
   end
 
   // ---------------------------------------------------------------- instruction decode
-  reg [CNT_W-1:0] sel_len;
-  reg [DR_W-1:0] sel_top;  // one-hot: the bit TDI enters
-  reg [DR_W-1:0] sel_live;  // bits below the register length
+  // IDCODE and BYPASS are the core's whatever the map says; the map's registers otherwise; every
+  // code the map does not claim is BYPASS.
+  reg [LEN_W-1:0] sel_len;
   reg [DR_W-1:0] sel_capture;
   reg sel_writable;
-  reg sel_lost_on_drop;  // CONFIG, MASK, EXPECT, CHAINLEN: a dropped update sets LOST_WRITE
+  reg sel_lost_on_drop;  // a dropped update sets LOST_WRITE
+  reg sel_clears_lost;  // an accepted update clears it
   reg [TGT_W-1:0] sel_target;
+  wire [DR_W-1:0] sel_top;  // one-hot: the bit TDI enters
+  wire [DR_W-1:0] sel_live;  // bits below the register length
 
-  wire [DR_W-1:0] result_capture = {{(DR_W - RESULT_W) {1'b0}}, result_reg};
+  wire map_selected = map_hit && (ir_reg != IR_IDCODE) && (ir_reg != IR_BYPASS);
 
   always @(*) begin
-    sel_writable = 1'b0;
-    sel_lost_on_drop = 1'b0;
-    sel_target = TGT_CONFIG;
-    case (ir_reg)
-      IR_IDCODE: begin
-        sel_len = IDCODE_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (IDCODE_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - IDCODE_LEN);
-        sel_capture = {{(DR_W - IDCODE_LEN) {1'b0}}, IDCODE};
-      end
-      IR_CONFIG: begin
-        sel_len = CFG_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (CFG_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - CFG_LEN);
-        sel_capture = result_capture;
-        sel_writable = 1'b1;
-        sel_lost_on_drop = 1'b1;
-        sel_target = TGT_CONFIG;
-      end
-      IR_MASK: begin
-        sel_len = MASK_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (MASK_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - MASK_LEN);
-        sel_capture = result_capture;
-        sel_writable = 1'b1;
-        sel_lost_on_drop = 1'b1;
-        sel_target = TGT_MASK;
-      end
-      IR_EXPECT: begin
-        sel_len = EXP_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (EXP_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - EXP_LEN);
-        sel_capture = result_capture;
-        sel_writable = 1'b1;
-        sel_lost_on_drop = 1'b1;
-        sel_target = TGT_EXPECT;
-      end
-      IR_CHAINLEN: begin
-        sel_len = CLEN_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (CLEN_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - CLEN_LEN);
-        sel_capture = result_capture;
-        sel_writable = 1'b1;
-        sel_lost_on_drop = 1'b1;
-        sel_target = TGT_CHAINLEN;
-      end
-      IR_CONTROL: begin
-        sel_len = CTL_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (CTL_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - CTL_LEN);
-        sel_capture = result_capture;
-        sel_writable = 1'b1;
-        sel_target = TGT_CONTROL;
-      end
-      IR_STATUS: begin
-        sel_len = STAT_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (STAT_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - STAT_LEN);
-        sel_capture = {
-          {(DR_W - STAT_LEN) {1'b0}}, progress, status_word[SW_STAT_W-1:0], result_reg
-        };
-      end
-      IR_DIAG: begin
-        sel_len = DIAG_LEN[CNT_W-1:0];
-        sel_top = DR_ONE << (DIAG_LEN - 1);
-        sel_live = DR_ONES >> (DR_W - DIAG_LEN);
-        sel_capture = {
-          {(DR_W - DIAG_LEN) {1'b0}}, status_word[STATUS_WORD_W-1:SW_STAT_W], result_reg
-        };
-        sel_writable = 1'b1;
-        sel_target = TGT_DIAG;
-      end
-      default: begin  // BYPASS, and every undefined code
-        sel_len = BYPASS_LEN[CNT_W-1:0];
-        sel_top = DR_ONE;
-        sel_live = DR_ONE;
-        sel_capture = {DR_W{1'b0}};
-      end
-    endcase
+    if (ir_reg == IR_IDCODE) begin
+      sel_len = IDCODE_LEN[LEN_W-1:0];
+      sel_capture = {{(DR_W - IDCODE_LEN) {1'b0}}, IDCODE};
+      sel_writable = 1'b0;
+      sel_lost_on_drop = 1'b0;
+      sel_clears_lost = 1'b0;
+      sel_target = TGT_NONE;
+    end else if (map_selected) begin
+      sel_len = map_len;
+      sel_capture = map_capture;
+      sel_writable = map_writable;
+      sel_lost_on_drop = map_lost_on_drop;
+      sel_clears_lost = map_clears_lost;
+      sel_target = map_target;
+    end else begin  // BYPASS, and every code the map does not claim
+      sel_len = BYPASS_LEN[LEN_W-1:0];
+      sel_capture = {DR_W{1'b0}};
+      sel_writable = 1'b0;
+      sel_lost_on_drop = 1'b0;
+      sel_clears_lost = 1'b0;
+      sel_target = TGT_NONE;
+    end
   end
+
+  genvar i;
+  generate
+    for (i = 0; i < DR_W; i = i + 1) begin : g_sel
+      assign sel_top[i]  = (sel_len == i + 1);
+      assign sel_live[i] = (sel_len > i);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- shared DR and shift count
   // TDI enters bit len-1 and the register shifts toward bit 0; bits at and above len stay 0.
@@ -328,7 +283,7 @@ module alb_tap #(
   always @(*) begin
     shift_cnt_next = shift_cnt_reg;
     if (in_tlr || in_capture_dr) begin
-      shift_cnt_next = {CNT_W{1'b0}};
+      shift_cnt_next = {LEN_W{1'b0}};
     end else if (in_shift_dr && shift_cnt_reg != CNT_SAT) begin
       shift_cnt_next = shift_cnt_reg + 1'b1;
     end
@@ -359,7 +314,7 @@ module alb_tap #(
       end
       if (sel_lost_on_drop && !update_ok) begin
         lost_write_next = 1'b1;
-      end else if (sel_target == TGT_CONFIG && update_ok) begin
+      end else if (sel_clears_lost && update_ok) begin
         lost_write_next = 1'b0;
       end
     end
@@ -377,6 +332,7 @@ module alb_tap #(
   always @(posedge tck) begin
     upd_accept_reg <= upd_accept_next;
     upd_target_reg <= sel_target;
+    upd_clears_lost_reg <= sel_clears_lost;
   end
 
   // ---------------------------------------------------------------- TDO, falling edge
@@ -408,9 +364,11 @@ module alb_tap #(
   assign tdo = tdo_reg;
   assign tdo_en = tdo_en_reg;
   assign tlr = tlr_reg;
+  assign ir = ir_reg;
+  assign result = result_reg;
   assign upd_accept = upd_accept_reg;
   assign upd_target = upd_target_reg;
   assign upd_payload = dr_reg[PAYLOAD_W-1:0];
-  assign upd_lost_write = lost_write_reg && (upd_target_reg != TGT_CONFIG);
+  assign upd_lost_write = lost_write_reg && !upd_clears_lost_reg;  // a CONFIG bundle carries 0
 
 endmodule

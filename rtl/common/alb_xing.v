@@ -1,15 +1,13 @@
-// TCK-to-clk crossing: config bundle (held, toggle req/ack), status snapshot (held, toggle
-// req/ack) and the Gray-coded progress counter. See the specification, "The crossing".
+// TCK-to-clk crossing, shared by the blocks: config bundle (held, toggle req/ack) with one write
+// strobe per target, status snapshot with its run flag (held, toggle req/ack) and the Gray-coded
+// progress counter.
 
 module alb_xing #(
-    parameter integer NUM_CHAINS = 32,
-    parameter integer MAX_CHAIN_LEN = 1024,
-    parameter integer PRPG_W = 64,
-    parameter integer MISR_W = 64,
-    parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 32,
-    parameter integer CKPT_DEPTH = 16,
-    parameter integer PATTERN_W = 16
+    parameter integer TGT_W = 3,
+    parameter integer NUM_TGT = 6,  // write strobes, one per target 0..NUM_TGT-1
+    parameter integer PAYLOAD_W = 165,
+    parameter integer STATUS_W = 130,
+    parameter integer PROGRESS_W = 16
 ) (
     tck,
     tlr,
@@ -23,22 +21,17 @@ module alb_xing #(
     tck_progress,
     clk,
     rst_n,
-    wr_config,
-    wr_mask,
-    wr_expect,
-    wr_control,
-    wr_diag,
-    wr_chain_len,
+    wr_strobe,
     wr_payload,
     wr_lost_write,
     tap_reset,
     status_word,
-    patterns_done
+    status_run,
+    progress
 );
 
-  `include "alb_lbist_defs.vh"
-
-  // Adopt window after the TLR flag or rst_n releases (specification, "The crossing").
+  // Adopt window after the TLR flag or rst_n releases (Alphecca-LBIST specification, "The
+  // crossing").
   localparam integer HOLD_CYCLES = 3;
   localparam integer HOLD_CNT_W = 2;
 
@@ -51,23 +44,26 @@ module alb_xing #(
   input wire [PAYLOAD_W-1:0] upd_payload;
   input wire upd_lost_write;
   output wire busy;
-  output wire [STATUS_WORD_W-1:0] tck_status_word;
-  output wire [PATTERN_W-1:0] tck_progress;
+  output wire [STATUS_W-1:0] tck_status_word;
+  output wire [PROGRESS_W-1:0] tck_progress;
 
   // ---------------------------------------------------------------- clk side
   input wire clk;
   input wire rst_n;
-  output wire wr_config;
-  output wire wr_mask;
-  output wire wr_expect;
-  output wire wr_control;
-  output wire wr_diag;
-  output wire wr_chain_len;
+  output wire [NUM_TGT-1:0] wr_strobe;
   output wire [PAYLOAD_W-1:0] wr_payload;
   output wire wr_lost_write;
   output wire tap_reset;
-  input wire [STATUS_WORD_W-1:0] status_word;
-  input wire [PATTERN_W-1:0] patterns_done;
+  input wire [STATUS_W-1:0] status_word;
+  input wire status_run;  // a run is in progress: progress steps by one
+  input wire [PROGRESS_W-1:0] progress;
+
+  // Elaboration check: every strobe has a target code.
+  generate
+    if (NUM_TGT < 1 || NUM_TGT > (1 << TGT_W)) begin : g_bad_num_tgt
+      initial $error("alb_xing: NUM_TGT must be 1..2^TGT_W");
+    end
+  endgenerate
 
   // Handshake flops read by the other clock's side, declared before use.
   reg req_reg;
@@ -174,12 +170,8 @@ module alb_xing #(
   assign tap_reset = tlr_sync;
 
   // ================================================================ config path, clk side
-  reg wr_config_reg;
-  reg wr_mask_reg;
-  reg wr_expect_reg;
-  reg wr_control_reg;
-  reg wr_diag_reg;
-  reg wr_chain_len_reg;
+  reg [NUM_TGT-1:0] wr_strobe_reg;
+  wire [NUM_TGT-1:0] hold_target_onehot;  // a target of NUM_TGT or more strobes nothing
   reg [PAYLOAD_W-1:0] wr_payload_reg;
   reg wr_lost_write_reg;
   wire capture;
@@ -191,21 +183,18 @@ module alb_xing #(
     ack_reg <= req_sync;
   end
 
+  genvar t;
+  generate
+    for (t = 0; t < NUM_TGT; t = t + 1) begin : g_target
+      assign hold_target_onehot[t] = (hold_target_reg == t);
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_config_reg <= 1'b0;
-      wr_mask_reg <= 1'b0;
-      wr_expect_reg <= 1'b0;
-      wr_control_reg <= 1'b0;
-      wr_diag_reg <= 1'b0;
-      wr_chain_len_reg <= 1'b0;
+      wr_strobe_reg <= {NUM_TGT{1'b0}};
     end else begin
-      wr_config_reg <= capture && (hold_target_reg == TGT_CONFIG);
-      wr_mask_reg <= capture && (hold_target_reg == TGT_MASK);
-      wr_expect_reg <= capture && (hold_target_reg == TGT_EXPECT);
-      wr_control_reg <= capture && (hold_target_reg == TGT_CONTROL);
-      wr_diag_reg <= capture && (hold_target_reg == TGT_DIAG);
-      wr_chain_len_reg <= capture && (hold_target_reg == TGT_CHAINLEN);
+      wr_strobe_reg <= capture ? hold_target_onehot : {NUM_TGT{1'b0}};
     end
   end
 
@@ -217,18 +206,14 @@ module alb_xing #(
     end
   end
 
-  assign wr_config = wr_config_reg;
-  assign wr_mask = wr_mask_reg;
-  assign wr_expect = wr_expect_reg;
-  assign wr_control = wr_control_reg;
-  assign wr_diag = wr_diag_reg;
-  assign wr_chain_len = wr_chain_len_reg;
+  assign wr_strobe = wr_strobe_reg;
   assign wr_payload = wr_payload_reg;
   assign wr_lost_write = wr_lost_write_reg;
 
   // ================================================================ status path, clk side
   reg s_req_next;
-  reg [STATUS_WORD_W-1:0] snapshot_reg;  // never reset, loads only on publish
+  reg [STATUS_W-1:0] snapshot_reg;  // never reset, loads only on publish
+  reg snapshot_run_reg;  // status_run, crossing with the word
   wire publish;
 
   // No publish in the adopt window (clk reset, TLR, and 3 cycles after either).
@@ -254,13 +239,15 @@ module alb_xing #(
   always @(posedge clk) begin
     if (publish) begin
       snapshot_reg <= status_word;
+      snapshot_run_reg <= status_run;
     end
   end
 
   // ================================================================ status path, TCK side
   localparam integer TLR_HOLD_EDGES = 4;  // > 3 clk of flag lag + 2 TCK of s_req sync
   localparam integer TLR_HOLD_W = 3;
-  reg [STATUS_WORD_W-1:0] status_copy_reg;
+  reg [STATUS_W-1:0] status_copy_reg;
+  reg copy_run_reg;
   wire s_req_tck_sync;
 
   alb_sync #(
@@ -284,36 +271,37 @@ module alb_xing #(
   always @(posedge tck) begin
     if (tlr) begin
       s_ack_reg <= 1'b0;
-      status_copy_reg <= {STATUS_WORD_W{1'b0}};
+      status_copy_reg <= {STATUS_W{1'b0}};
+      copy_run_reg <= 1'b0;
     end else if (tlr_hold_reg != {TLR_HOLD_W{1'b0}}) begin
       s_ack_reg <= 1'b0;  // the clk side's s_req = 0 from TLR may still be in flight
     end else if (s_req_tck_sync != s_ack_reg) begin
       s_ack_reg <= s_req_tck_sync;
       status_copy_reg <= snapshot_reg;
+      copy_run_reg <= snapshot_run_reg;
     end
   end
 
   assign tck_status_word = status_copy_reg;
 
   // ================================================================ progress, Gray coded
-  reg [PATTERN_W-1:0] gray_reg;
-  wire [PATTERN_W-1:0] gray_tck_sync;
-  reg [PATTERN_W-1:0] gray_prev_reg;
-  wire [PATTERN_W-1:0] progress_bin;
-  reg [PATTERN_W-1:0] tck_progress_reg;
-  wire [STATE_W-1:0] copy_state;
+  reg [PROGRESS_W-1:0] gray_reg;
+  wire [PROGRESS_W-1:0] gray_tck_sync;
+  reg [PROGRESS_W-1:0] gray_prev_reg;
+  wire [PROGRESS_W-1:0] progress_bin;
+  reg [PROGRESS_W-1:0] tck_progress_reg;
   wire run_shown;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gray_reg <= {PATTERN_W{1'b0}};
+      gray_reg <= {PROGRESS_W{1'b0}};
     end else begin
-      gray_reg <= patterns_done ^ (patterns_done >> 1);
+      gray_reg <= progress ^ (progress >> 1);
     end
   end
 
   alb_sync #(
-      .WIDTH(PATTERN_W)
+      .WIDTH(PROGRESS_W)
   ) u_sync_gray (
       .clk(tck),
       .d  (gray_reg),
@@ -322,21 +310,20 @@ module alb_xing #(
 
   genvar i;
   generate
-    for (i = 0; i < PATTERN_W; i = i + 1) begin : g_gray2bin
-      assign progress_bin[i] = ^gray_tck_sync[PATTERN_W-1:i];
+    for (i = 0; i < PROGRESS_W; i = i + 1) begin : g_gray2bin
+      assign progress_bin[i] = ^gray_tck_sync[PROGRESS_W-1:i];
     end
   endgenerate
 
   // During a run the count steps by one, so every sample is whole; outside a run it may jump
-  // (RUN, clk reset), so a value is taken only when two samples agree.
-  assign copy_state = status_copy_reg[SW_STATE_LSB+:STATE_W];
-  assign run_shown = ((copy_state >= ST_CHECK) && (copy_state <= ST_COMPARE)) ||
-      (copy_state == ST_ABORT);
+  // (a new run, clk reset), so a value is taken only when two samples agree. The run flag is
+  // that of the status copy.
+  assign run_shown = copy_run_reg;
 
   always @(posedge tck) begin
     if (tlr) begin
-      gray_prev_reg <= {PATTERN_W{1'b0}};
-      tck_progress_reg <= {PATTERN_W{1'b0}};
+      gray_prev_reg <= {PROGRESS_W{1'b0}};
+      tck_progress_reg <= {PROGRESS_W{1'b0}};
     end else begin
       gray_prev_reg <= gray_tck_sync;
       if (run_shown || (gray_tck_sync == gray_prev_reg)) begin

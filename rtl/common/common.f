@@ -1,5 +1,4 @@
 +incdir+rtl/common
-+incdir+rtl/lbist
 rtl/common/alb_sync.v
 rtl/common/alb_rst_sync.v
 rtl/common/alb_ram.v

@@ -1,4 +1,5 @@
-// Alphecca-LBIST top: logic BIST controller behind an IEEE 1149.1 TAP. Wiring only.
+// Alphecca-LBIST top: logic BIST controller behind an IEEE 1149.1 TAP. Wiring, with the shared DR
+// length and the crossing's run flag.
 
 module alb_lbist #(
     parameter integer NUM_CHAINS = 32,
@@ -28,6 +29,22 @@ module alb_lbist #(
 
   `include "alb_lbist_defs.vh"
 
+  // ---------------------------------------------------------------- shared DR geometry
+  function integer max_len;
+    input integer a;
+    input integer b;
+    begin
+      max_len = (a > b) ? a : b;
+    end
+  endfunction
+
+  localparam integer WRITE_LEN_MAX = max_len(
+      max_len(CFG_LEN, MASK_LEN), max_len(max_len(EXP_LEN, CTL_LEN), CLEN_LEN)
+  );
+  localparam integer READ_LEN_MAX = max_len(max_len(STAT_LEN, DIAG_LEN), IDCODE_LEN);
+  localparam integer DR_W = max_len(WRITE_LEN_MAX, READ_LEN_MAX);  // the longest register
+  localparam integer LEN_W = $clog2(DR_W + 1);
+
   // Elaboration checks on the configuration.
   generate
     if (MASK_LEN > PAYLOAD_W || EXP_LEN > PAYLOAD_W || CLEN_LEN > PAYLOAD_W ||
@@ -55,6 +72,15 @@ module alb_lbist #(
   // ---------------------------------------------------------------- TCK domain
   wire tlr;
   wire tlr_next;
+  wire [IR_W-1:0] ir;
+  wire [RESULT_W-1:0] result;
+  wire map_hit;
+  wire [LEN_W-1:0] map_len;
+  wire map_writable;
+  wire map_lost_on_drop;
+  wire map_clears_lost;
+  wire [TGT_W-1:0] map_target;
+  wire [DR_W-1:0] map_capture;
   wire upd_accept;
   wire [TGT_W-1:0] upd_target;
   wire [PAYLOAD_W-1:0] upd_payload;
@@ -64,6 +90,7 @@ module alb_lbist #(
   wire [PATTERN_W-1:0] tck_progress;
 
   // ---------------------------------------------------------------- crossing, clk side
+  wire [NUM_TGT-1:0] wr_strobe;
   wire wr_config;
   wire wr_mask;
   wire wr_expect;
@@ -74,6 +101,7 @@ module alb_lbist #(
   wire wr_lost_write;
   wire tap_reset;
   wire [STATUS_WORD_W-1:0] status_word;
+  wire status_run;
 
   // ---------------------------------------------------------------- sequencer
   wire [PATTERN_W-1:0] cfg_patterns;
@@ -125,6 +153,36 @@ module alb_lbist #(
   wire final_valid;
 
   alb_tap #(
+      .DR_W(DR_W),
+      .TGT_W(TGT_W),
+      .PAYLOAD_W(PAYLOAD_W),
+      .IDCODE(IDCODE)
+  ) u_tap (
+      .tck(tck),
+      .tms(tms),
+      .tdi(tdi),
+      .trst_n(trst_n),
+      .tdo(tdo),
+      .tdo_en(tdo_en),
+      .tlr(tlr),
+      .tlr_next(tlr_next),
+      .ir(ir),
+      .result(result),
+      .map_hit(map_hit),
+      .map_len(map_len),
+      .map_writable(map_writable),
+      .map_lost_on_drop(map_lost_on_drop),
+      .map_clears_lost(map_clears_lost),
+      .map_target(map_target),
+      .map_capture(map_capture),
+      .upd_accept(upd_accept),
+      .upd_target(upd_target),
+      .upd_payload(upd_payload),
+      .upd_lost_write(upd_lost_write),
+      .busy(busy)
+  );
+
+  alb_lbist_regmap #(
       .NUM_CHAINS(NUM_CHAINS),
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
       .PRPG_W(PRPG_W),
@@ -133,34 +191,27 @@ module alb_lbist #(
       .MASK_ENTRIES(MASK_ENTRIES),
       .CKPT_DEPTH(CKPT_DEPTH),
       .PATTERN_W(PATTERN_W),
-      .IDCODE(IDCODE)
-  ) u_tap (
-      .tck(tck),
-      .trst_n(trst_n),
-      .tms(tms),
-      .tdi(tdi),
-      .tdo(tdo),
-      .tdo_en(tdo_en),
-      .tlr(tlr),
-      .tlr_next(tlr_next),
-      .upd_accept(upd_accept),
-      .upd_target(upd_target),
-      .upd_payload(upd_payload),
-      .upd_lost_write(upd_lost_write),
-      .busy(busy),
-      .status_word(tck_status_word),
-      .progress(tck_progress)
+      .DR_W(DR_W)
+  ) u_regmap (
+      .ir(ir),
+      .result(result),
+      .tck_status_word(tck_status_word),
+      .tck_progress(tck_progress),
+      .map_hit(map_hit),
+      .map_len(map_len),
+      .map_writable(map_writable),
+      .map_lost_on_drop(map_lost_on_drop),
+      .map_clears_lost(map_clears_lost),
+      .map_target(map_target),
+      .map_capture(map_capture)
   );
 
   alb_xing #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
-      .PRPG_W(PRPG_W),
-      .MISR_W(MISR_W),
-      .NUM_DOMAINS(NUM_DOMAINS),
-      .MASK_ENTRIES(MASK_ENTRIES),
-      .CKPT_DEPTH(CKPT_DEPTH),
-      .PATTERN_W(PATTERN_W)
+      .TGT_W(TGT_W),
+      .NUM_TGT(NUM_TGT),
+      .PAYLOAD_W(PAYLOAD_W),
+      .STATUS_W(STATUS_WORD_W),
+      .PROGRESS_W(PATTERN_W)
   ) u_xing (
       .tck(tck),
       .tlr(tlr),
@@ -174,18 +225,28 @@ module alb_lbist #(
       .tck_progress(tck_progress),
       .clk(clk),
       .rst_n(rst_n),
-      .wr_config(wr_config),
-      .wr_mask(wr_mask),
-      .wr_expect(wr_expect),
-      .wr_control(wr_control),
-      .wr_diag(wr_diag),
-      .wr_chain_len(wr_chain_len),
+      .wr_strobe(wr_strobe),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(tap_reset),
       .status_word(status_word),
-      .patterns_done(patterns_done)
+      .status_run(status_run),
+      .progress(patterns_done)
   );
+
+  // Write strobes by crossing target.
+  assign wr_config = wr_strobe[TGT_CONFIG];
+  assign wr_mask = wr_strobe[TGT_MASK];
+  assign wr_expect = wr_strobe[TGT_EXPECT];
+  assign wr_control = wr_strobe[TGT_CONTROL];
+  assign wr_diag = wr_strobe[TGT_DIAG];
+  assign wr_chain_len = wr_strobe[TGT_CHAINLEN];
+
+  // A run is shown in these states: progress then steps by one, so the TCK side takes every
+  // sample (specification, "The crossing").
+  assign status_run = ((status_word[SW_STATE_LSB+:STATE_W] >= ST_CHECK) &&
+      (status_word[SW_STATE_LSB+:STATE_W] <= ST_COMPARE)) ||
+      (status_word[SW_STATE_LSB+:STATE_W] == ST_ABORT);
 
   alb_seq #(
       .NUM_CHAINS(NUM_CHAINS),

@@ -23,6 +23,7 @@ localparam integer DIV_W = 4;  // shift divider = field + 1 (1..16)
 localparam integer KLOG_W = 4;  // checkpoint interval 2^k, k = 0..15
 localparam integer SETTLE_W = 2;  // SE settle = field + 1 (1..4 cycles)
 localparam integer TGT_W = 3;
+localparam integer NUM_TGT = 6;  // crossing targets, one write strobe each
 localparam integer IR_W = 5;
 localparam integer MASK_OP_W = 2;
 localparam integer DIAG_IDX_W = 8;

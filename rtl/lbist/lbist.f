@@ -9,4 +9,5 @@ rtl/lbist/alb_diag_len.v
 rtl/lbist/alb_diag_flush.v
 rtl/lbist/alb_diag_status.v
 rtl/lbist/alb_diag.v
+rtl/lbist/alb_lbist_regmap.v
 rtl/lbist/alb_lbist.v

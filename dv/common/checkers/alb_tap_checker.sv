@@ -1,17 +1,8 @@
-// Bound checker of alb_tap against a reference 1149.1 state machine: reset by TMS, the TLR flag
-// and its synchronous part tlr_next, TDO enable only while shifting, the one-cycle update accept.
+// Bound checker of the TAP core alb_tap (every block) against a reference 1149.1 state machine:
+// reset by TMS, the TLR flag and its synchronous part tlr_next, TDO enable only while shifting,
+// the one-cycle update accept. The bind at the end puts it in every alb_tap.
 
-module alb_tap_checker #(
-    parameter integer NUM_CHAINS = 32,
-    parameter integer MAX_CHAIN_LEN = 1024,
-    parameter integer PRPG_W = 64,
-    parameter integer MISR_W = 64,
-    parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 32,
-    parameter integer CKPT_DEPTH = 16,
-    parameter integer PATTERN_W = 16,
-    parameter [31:0] IDCODE = 32'h1A1B_0001
-) (
+module alb_tap_checker (
     tck,
     tms,
     trst_n,
@@ -22,8 +13,6 @@ module alb_tap_checker #(
     upd_accept,
     busy
 );
-
-  `include "alb_lbist_defs.vh"
 
   input wire tck;
   input wire tms;
@@ -170,3 +159,19 @@ module alb_tap_checker #(
   ) && !upd_accept);
 
 endmodule
+
+`default_nettype none  // a renamed unit signal is an error, not a new net
+
+bind alb_tap alb_tap_checker u_tap_checker (
+    .tck(tck),
+    .tms(tms),
+    .trst_n(trst_n),
+    .trst_sync_n(trst_sync_n),
+    .tdo_en(tdo_en),
+    .tlr(tlr),
+    .tlr_next(tlr_next),
+    .upd_accept(upd_accept),
+    .busy(busy)
+);
+
+`default_nettype wire

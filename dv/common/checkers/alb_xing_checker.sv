@@ -1,16 +1,13 @@
-// Bound checker of alb_xing: one strobe per request and whole bundles on the config path, req
-// cleared only after two synchronous TLR samples, busy over the whole handshake, a held holding
-// register, and status copies only of settled, newly published snapshots.
+// Bound checker of the crossing alb_xing (every block): one strobe per request and whole bundles
+// on the config path, req cleared only after two synchronous TLR samples, busy over the whole
+// handshake, a held holding register, and status copies (word and run flag) only of settled,
+// newly published snapshots. The bind at the end puts it in every alb_xing.
 
 module alb_xing_checker #(
-    parameter integer NUM_CHAINS = 32,
-    parameter integer MAX_CHAIN_LEN = 1024,
-    parameter integer PRPG_W = 64,
-    parameter integer MISR_W = 64,
-    parameter integer NUM_DOMAINS = 4,
-    parameter integer MASK_ENTRIES = 32,
-    parameter integer CKPT_DEPTH = 16,
-    parameter integer PATTERN_W = 16
+    parameter integer TGT_W = 3,
+    parameter integer NUM_TGT = 6,
+    parameter integer PAYLOAD_W = 165,
+    parameter integer STATUS_W = 130
 ) (
     tck,
     tlr,
@@ -20,18 +17,15 @@ module alb_xing_checker #(
     upd_lost_write,
     busy,
     tck_status_word,
+    copy_run,
     clk,
     rst_n,
-    wr_config,
-    wr_mask,
-    wr_expect,
-    wr_control,
-    wr_diag,
+    wr_strobe,
     wr_payload,
     wr_lost_write,
     tap_reset,
     status_word,
-    wr_chain_len,
+    status_run,
     tlr_next,
     hold_target,
     hold_lost_write,
@@ -40,12 +34,13 @@ module alb_xing_checker #(
     s_req,
     publish,
     snapshot,
+    snapshot_run,
     s_req_tck_sync,
     s_ack,
     tlr_hold_done
 );
 
-  `include "alb_lbist_defs.vh"
+  localparam integer WORD_W = STATUS_W + 1;  // the status word and its run flag, as they cross
 
   input wire tck;
   input wire tlr;
@@ -54,19 +49,16 @@ module alb_xing_checker #(
   input wire [PAYLOAD_W-1:0] upd_payload;
   input wire upd_lost_write;
   input wire busy;
-  input wire [STATUS_WORD_W-1:0] tck_status_word;
+  input wire [STATUS_W-1:0] tck_status_word;
+  input wire copy_run;  // run flag of the status copy
   input wire clk;
   input wire rst_n;
-  input wire wr_config;
-  input wire wr_mask;
-  input wire wr_expect;
-  input wire wr_control;
-  input wire wr_diag;
+  input wire [NUM_TGT-1:0] wr_strobe;
   input wire [PAYLOAD_W-1:0] wr_payload;
   input wire wr_lost_write;
   input wire tap_reset;
-  input wire [STATUS_WORD_W-1:0] status_word;
-  input wire wr_chain_len;
+  input wire [STATUS_W-1:0] status_word;
+  input wire status_run;
   input wire tlr_next;
   // internal: holding register, handshake flops, publish and the TLR hold-off of copies
   input wire [TGT_W-1:0] hold_target;
@@ -75,15 +67,19 @@ module alb_xing_checker #(
   input wire req;
   input wire s_req;
   input wire publish;
-  input wire [STATUS_WORD_W-1:0] snapshot;
+  input wire [STATUS_W-1:0] snapshot;
+  input wire snapshot_run;
   input wire s_req_tck_sync;
   input wire s_ack;
   input wire tlr_hold_done;  // the TLR_HOLD_EDGES count after Test-Logic-Reset has run out
 
   wire copy = !tlr && tlr_hold_done && (s_req_tck_sync != s_ack);
 
-  wire [5:0] strobes = {wr_chain_len, wr_diag, wr_control, wr_expect, wr_mask, wr_config};
+  wire [NUM_TGT-1:0] strobes = wr_strobe;
   wire any_strobe = |strobes;
+  wire [WORD_W-1:0] status_in = {status_run, status_word};
+  wire [WORD_W-1:0] copy_word = {copy_run, tck_status_word};
+  wire [WORD_W-1:0] snapshot_word = {snapshot_run, snapshot};
 
   // ---------------------------------------------------------------- requests issued, TCK side
   // A request is issued on the falling edge in Update-DR when accept is high and the TLR flag
@@ -141,7 +137,7 @@ module alb_xing_checker #(
 
   a_bundle_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      any_strobe |-> (strobes == (6'd1 << issued_target)) &&
+      any_strobe |-> (strobes == ({{(NUM_TGT - 1) {1'b0}}, 1'b1} << issued_target)) &&
                      (wr_payload == issued_payload) && (wr_lost_write == issued_lost_write));
 
   // ---------------------------------------------------------------- TCK side
@@ -195,14 +191,14 @@ module alb_xing_checker #(
   // ---------------------------------------------------------------- status path
   reg s_req_prev = 1'b0;
   reg rst_n_prev = 1'b0;
-  reg [STATUS_WORD_W-1:0] status_prev;
+  reg [WORD_W-1:0] status_prev;
   reg [31:0] s_toggles = 0;  // s_req toggles seen on the clk side
-  reg [STATUS_WORD_W-1:0] published;  // snapshot of the last publish
+  reg [WORD_W-1:0] published;  // snapshot of the last publish
 
   always @(posedge clk) begin
     s_req_prev  <= s_req;
     rst_n_prev  <= rst_n;
-    status_prev <= status_word;
+    status_prev <= status_in;
     if (s_req != s_req_prev) begin
       s_toggles <= s_toggles + 1;
       if (rst_n_prev) begin
@@ -212,16 +208,16 @@ module alb_xing_checker #(
   end
 
   reg [31:0] s_toggles_q = 0;  // values at the previous rising TCK edge
-  reg [STATUS_WORD_W-1:0] published_q;
-  reg [STATUS_WORD_W-1:0] copy_q;
+  reg [WORD_W-1:0] published_q;
+  reg [WORD_W-1:0] copy_q;
   reg tlr_q = 1'b1;
   reg [31:0] s_copied = 0;  // toggle count at the last copy
-  wire copy_changed = (tck_status_word != copy_q) && !tlr_q;
+  wire copy_changed = (copy_word != copy_q) && !tlr_q;
 
   always @(posedge tck) begin
     s_toggles_q <= s_toggles;
     published_q <= published;
-    copy_q <= tck_status_word;
+    copy_q <= copy_word;
     tlr_q <= tlr;
     if (copy_changed) begin
       s_copied <= s_toggles_q;
@@ -236,32 +232,32 @@ module alb_xing_checker #(
 
   a_status_copy_new_toggle :
   assert property (@(posedge tck) disable iff (tlr || !tap_was_reset)
-      copy_changed |-> (s_toggles_q != s_copied) && (tck_status_word == published_q));
+      copy_changed |-> (s_toggles_q != s_copied) && (copy_word == published_q));
 
   // Every copy takes a snapshot that has not changed for at least one clk period before the copy
   // edge and is the word of the last publish; the copy is 0 after TLR, else that word.
   realtime snapshot_changed_at = 0.0;
   realtime clk_rise_at = 0.0;
   realtime clk_period = 0.0;
-  reg [STATUS_WORD_W-1:0] last_published;
+  reg [WORD_W-1:0] last_published;
   reg published_valid = 1'b0;
-  reg [STATUS_WORD_W-1:0] copy_expected;
+  reg [WORD_W-1:0] copy_expected;
   reg copy_known = 1'b0;
 
-  always @(snapshot) snapshot_changed_at = $realtime;
+  always @(snapshot_word) snapshot_changed_at = $realtime;
 
   always @(posedge clk) begin
     clk_period  = $realtime - clk_rise_at;
     clk_rise_at = $realtime;
     if (publish) begin
-      last_published  <= status_word;
+      last_published  <= status_in;
       published_valid <= 1'b1;
     end
   end
 
   always @(posedge tck) begin
     if (tlr) begin
-      copy_expected <= {STATUS_WORD_W{1'b0}};
+      copy_expected <= {WORD_W{1'b0}};
       copy_known <= 1'b1;
     end else if (copy) begin
       copy_expected <= last_published;
@@ -270,11 +266,11 @@ module alb_xing_checker #(
 
   a_copy_snapshot_settled :
   assert property (@(posedge tck) disable iff (tlr || !tap_was_reset)
-      copy |-> published_valid && (snapshot == last_published) &&
+      copy |-> published_valid && (snapshot_word == last_published) &&
                ($realtime - snapshot_changed_at >= clk_period));
 
   a_copy_word :
-  assert property (@(posedge tck) copy_known |-> (tck_status_word == copy_expected));
+  assert property (@(posedge tck) copy_known |-> (copy_word == copy_expected));
 
   // Not vacuous: a copy after a clk reset that came while a status transfer was in flight.
   reg reset_mid_transfer = 1'b0;
@@ -289,9 +285,50 @@ module alb_xing_checker #(
 
   // ---------------------------------------------------------------- cover points
   c_request_delivered :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_control);
+  cover property (@(posedge clk) disable iff (!rst_n) any_strobe);
 
   c_tap_reset_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) tap_reset && outstanding);
 
 endmodule
+
+`default_nettype none  // a renamed unit signal is an error, not a new net
+
+bind alb_xing alb_xing_checker #(
+    .TGT_W(TGT_W),
+    .NUM_TGT(NUM_TGT),
+    .PAYLOAD_W(PAYLOAD_W),
+    .STATUS_W(STATUS_W)
+) u_xing_checker (
+    .tck(tck),
+    .tlr(tlr),
+    .upd_accept(upd_accept),
+    .upd_target(upd_target),
+    .upd_payload(upd_payload),
+    .upd_lost_write(upd_lost_write),
+    .busy(busy),
+    .tck_status_word(tck_status_word),
+    .copy_run(copy_run_reg),
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_strobe(wr_strobe),
+    .wr_payload(wr_payload),
+    .wr_lost_write(wr_lost_write),
+    .tap_reset(tap_reset),
+    .status_word(status_word),
+    .status_run(status_run),
+    .tlr_next(tlr_next),
+    .hold_target(hold_target_reg),
+    .hold_lost_write(hold_lost_write_reg),
+    .hold_payload(hold_payload_reg),
+    .req(req_reg),
+    .s_req(s_req_reg),
+    .publish(publish),
+    .snapshot(snapshot_reg),
+    .snapshot_run(snapshot_run_reg),
+    .s_req_tck_sync(s_req_tck_sync),
+    .s_ack(s_ack_reg),
+    .tlr_hold_done(tlr_hold_reg == '0)
+);
+
+`default_nettype wire

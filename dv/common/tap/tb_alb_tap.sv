@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
-// Unit bench for alb_tap: a cycle model of the 1149.1 TAP and the private registers, written from
-// the specification, is compared with the unit on every TCK edge under directed and random scans.
-// Configuration: mcu by default, pad with +define+ALB_PAD.
+// Unit bench for the TAP core alb_tap with the LBIST register map: a cycle model of the 1149.1 TAP
+// and the private registers, written from the specification, is compared with the pair on every
+// TCK edge under directed and random scans. Configuration: mcu by default, pad with +define+ALB_PAD.
 
 module tb_alb_tap;
 
@@ -47,6 +47,8 @@ module tb_alb_tap;
 `endif
   localparam int LEN_CONTROL = 3;
   localparam int LEN_IDCODE = 32;
+  localparam int DR_W = LEN_CONFIG;  // the longest register in both configurations
+  localparam int LEN_W = $clog2(DR_W + 1);
 
   localparam int MODEL_W = 256;
   localparam int RANDOM_OPS = 400;
@@ -60,6 +62,15 @@ module tb_alb_tap;
   wire tdo_en;
   wire tlr;
   wire tlr_next;
+  wire [IR_W-1:0] ir;
+  wire [RESULT_W-1:0] result;
+  wire map_hit;
+  wire [LEN_W-1:0] map_len;
+  wire map_writable;
+  wire map_lost_on_drop;
+  wire map_clears_lost;
+  wire [TGT_W-1:0] map_target;
+  wire [DR_W-1:0] map_capture;
   wire upd_accept;
   wire [TGT_W-1:0] upd_target;
   wire [PAYLOAD_W-1:0] upd_payload;
@@ -71,6 +82,36 @@ module tb_alb_tap;
   `include "alb_jtag_tasks.svh"
 
   alb_tap #(
+      .DR_W(DR_W),
+      .TGT_W(TGT_W),
+      .PAYLOAD_W(PAYLOAD_W),
+      .IDCODE(IDCODE)
+  ) dut (
+      .tck(tck),
+      .tms(tms),
+      .tdi(tdi),
+      .trst_n(trst_n),
+      .tdo(tdo),
+      .tdo_en(tdo_en),
+      .tlr(tlr),
+      .tlr_next(tlr_next),
+      .ir(ir),
+      .result(result),
+      .map_hit(map_hit),
+      .map_len(map_len),
+      .map_writable(map_writable),
+      .map_lost_on_drop(map_lost_on_drop),
+      .map_clears_lost(map_clears_lost),
+      .map_target(map_target),
+      .map_capture(map_capture),
+      .upd_accept(upd_accept),
+      .upd_target(upd_target),
+      .upd_payload(upd_payload),
+      .upd_lost_write(upd_lost_write),
+      .busy(busy)
+  );
+
+  alb_lbist_regmap #(
       .NUM_CHAINS(NUM_CHAINS),
       .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
       .PRPG_W(PRPG_W),
@@ -79,23 +120,19 @@ module tb_alb_tap;
       .MASK_ENTRIES(MASK_ENTRIES),
       .CKPT_DEPTH(CKPT_DEPTH),
       .PATTERN_W(PATTERN_W),
-      .IDCODE(IDCODE)
-  ) dut (
-      .tck(tck),
-      .trst_n(trst_n),
-      .tms(tms),
-      .tdi(tdi),
-      .tdo(tdo),
-      .tdo_en(tdo_en),
-      .tlr(tlr),
-      .tlr_next(tlr_next),
-      .upd_accept(upd_accept),
-      .upd_target(upd_target),
-      .upd_payload(upd_payload),
-      .upd_lost_write(upd_lost_write),
-      .busy(busy),
-      .status_word(status_word),
-      .progress(progress)
+      .DR_W(DR_W)
+  ) map (
+      .ir(ir),
+      .result(result),
+      .tck_status_word(status_word),
+      .tck_progress(progress),
+      .map_hit(map_hit),
+      .map_len(map_len),
+      .map_writable(map_writable),
+      .map_lost_on_drop(map_lost_on_drop),
+      .map_clears_lost(map_clears_lost),
+      .map_target(map_target),
+      .map_capture(map_capture)
   );
 
   int seed;
@@ -332,14 +369,24 @@ module tb_alb_tap;
     // Also while TRST* holds the state machine in Test-Logic-Reset: then it follows TMS.
     if (tlr_next !== (next_table[m_state][tms] == JTAG_TLR))
       fail($sformatf("tlr_next=%b in %s with TMS %b", tlr_next, jtag_state_name(m_state), tms));
+    // The core's ir and result ports, which the register map decodes: ir loads on the falling
+    // edge in Update-IR (the model at the edge after), result at the rising edge in
+    // Test-Logic-Reset (the model at TRST* and at the edge that enters it).
+    if (m_state != JTAG_UPDATE_IR && ir !== m_ir)
+      fail($sformatf("ir=%02h, expected %02h in %s", ir, m_ir, jtag_state_name(m_state)));
+    if (m_state != JTAG_TLR && m_result_known && !trst_since_rise && result !== m_result)
+      fail($sformatf("result=%0d, expected %0d in %s", result, m_result, jtag_state_name(m_state)));
     check_bundle("before rising edge");
   endtask
+
+  bit trst_since_rise = 0;  // TRST* fell since the last rising edge
 
   always @(posedge tck) begin
     tck_cycles++;
     if (tck_cycles > MAX_TCK_CYCLES) fail("watchdog: TCK cycle limit");
     if (checks_on && m_state >= 0) check_before_rising_edge();
     model_rising_edge();
+    trst_since_rise = 0;
   end
 
   // What the unit offers at each falling edge, where alb_xing loads the bundle.
@@ -365,6 +412,7 @@ module tb_alb_tap;
   end
 
   always @(negedge trst_n) begin
+    trst_since_rise = 1;
     m_sync = 2'b00;
     m_state = JTAG_TLR;
     model_reset_tlr();

@@ -1,5 +1,5 @@
 `timescale 1ns / 1ps
-// Unit bench for alb_xing with the random-latency alb_sync model: random clock ratios, TAP-like
+// Unit bench for the shared alb_xing on the LBIST's widths, with the random-latency alb_sync model: random clock ratios, TAP-like
 // config traffic, status and progress traffic, stopped TCK, TAP and clk resets, then directed
 // TRST* and clk-reset corners. Scoreboard: every accepted bundle delivered whole exactly once or,
 // under a reset, dropped; every status copy a published word. mcu by default, pad with ALB_PAD.
@@ -49,27 +49,20 @@ module tb_alb_xing;
   wire [PATTERN_W-1:0] tck_progress;
   logic clk;
   logic rst_n;
-  wire wr_config;
-  wire wr_mask;
-  wire wr_expect;
-  wire wr_control;
-  wire wr_diag;
-  wire wr_chain_len;
+  wire [NUM_TGT-1:0] wr_strobe;
   wire [PAYLOAD_W-1:0] wr_payload;
   wire wr_lost_write;
   wire tap_reset;
   logic [STATUS_WORD_W-1:0] status_word;
+  logic status_run;
   logic [PATTERN_W-1:0] patterns_done;
 
   alb_xing #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
-      .PRPG_W(PRPG_W),
-      .MISR_W(MISR_W),
-      .NUM_DOMAINS(NUM_DOMAINS),
-      .MASK_ENTRIES(MASK_ENTRIES),
-      .CKPT_DEPTH(CKPT_DEPTH),
-      .PATTERN_W(PATTERN_W)
+      .TGT_W(TGT_W),
+      .NUM_TGT(NUM_TGT),
+      .PAYLOAD_W(PAYLOAD_W),
+      .STATUS_W(STATUS_WORD_W),
+      .PROGRESS_W(PATTERN_W)
   ) dut (
       .tck(tck),
       .tlr(tlr),
@@ -83,17 +76,13 @@ module tb_alb_xing;
       .tck_progress(tck_progress),
       .clk(clk),
       .rst_n(rst_n),
-      .wr_config(wr_config),
-      .wr_mask(wr_mask),
-      .wr_expect(wr_expect),
-      .wr_control(wr_control),
-      .wr_diag(wr_diag),
-      .wr_chain_len(wr_chain_len),
+      .wr_strobe(wr_strobe),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(tap_reset),
       .status_word(status_word),
-      .patterns_done(patterns_done)
+      .status_run(status_run),
+      .progress(patterns_done)
   );
 
   int seed;
@@ -240,8 +229,8 @@ module tb_alb_xing;
     foreach (outstanding[i]) outstanding[i].droppable = 1;
   endtask
 
-  function automatic int target_index(bit [5:0] strobes);
-    for (int i = 0; i < 6; i++) if (strobes[i]) return i;
+  function automatic int target_index(bit [NUM_TGT-1:0] strobes);
+    for (int i = 0; i < NUM_TGT; i++) if (strobes[i]) return i;
     return -1;
   endfunction
 
@@ -253,10 +242,10 @@ module tb_alb_xing;
   int cycles_since_strobe = 100;
 
   always @(negedge clk) begin
-    bit [5:0] strobes;
+    bit [NUM_TGT-1:0] strobes;
     int tgt;
     int match;
-    strobes = {wr_chain_len, wr_diag, wr_control, wr_expect, wr_mask, wr_config};
+    strobes = wr_strobe;
     if (!clk_reset_applied) strobes = '0;  // flops hold random values until the first reset edge
     cycles_since_strobe++;
     if (cycles_since_strobe <= 2 && wr_payload !== last_strobe_payload && strobes == 0)
@@ -316,8 +305,7 @@ module tb_alb_xing;
     if (started && $realtime != last_tck_edge)
       fail($sformatf("tck_status_word or tck_progress changed away from a TCK edge (last clk edge %0.3f ns)",
                      last_clk_edge));
-  always @(wr_config or wr_mask or wr_expect or wr_control or wr_diag or wr_chain_len or
-           wr_payload or wr_lost_write or tap_reset)
+  always @(wr_strobe or wr_payload or wr_lost_write or tap_reset)
     if (started && $realtime != last_clk_edge) fail("clk-side output changed away from a clk edge");
 
   // ---------------------------------------------------------------- TLR seen on the clk side
@@ -456,6 +444,7 @@ module tb_alb_xing;
     word_key <= word_key + 1;
     state_hist[(word_key+1)%HIST] <= state_next;
     status_word <= make_word(word_key + 1, state_next);
+    status_run <= state_running(state_next);  // the LBIST's rule, supplied with the word
   end
 
   // ---------------------------------------------------------------- TCK side checks
@@ -864,6 +853,7 @@ module tb_alb_xing;
     rst_n = 1'b0;
     rst_left = 8;
     status_word = make_word(0, ST_IDLE);
+    status_run = 1'b0;
     patterns_done = '0;
     log_progress('0);
     repeat (8) tck_cycle();
