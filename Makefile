@@ -32,9 +32,11 @@ PLATFORM := $(FLOW_HOME)/platforms/sky130hd
 LINT_TOPS :=
 
 # SymbiYosys runs, <file>[-<task>] of formal/*/<file>.sby; each block's fragment appends its own.
-FORMAL_RUNS := alb_xing-sync_late alb_xing-sync_late_data alb_xing-status_late \
-	alb_xing-status_late_data alb_xing-sync alb_xing-sync_data alb_xing-status \
-	alb_xing-status_data alb_xing-status_cover alb_tap
+# The shared units run on the LBIST pad's widths and on the MBIST mcu's and pad's (the prefixes).
+XING_TASKS := sync_late sync_late_data status_late status_late_data sync sync_data status \
+	status_data status_cover
+FORMAL_RUNS := $(addprefix alb_xing-,$(addprefix mbist_mcu_,$(XING_TASKS)) $(XING_TASKS) \
+	$(addprefix mbist_pad_,$(XING_TASKS))) alb_tap-lbist_pad alb_tap-mbist_pad alb_tap-mbist_mcu
 
 # Python packages of the models and the tests, in a venv of the build folder.
 $(VENV)/.installed: dv/requirements.txt
@@ -81,8 +83,9 @@ elab-%: $(RTL)
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; check -assert"
 
 # ---------------------------------------------------------------- formal (outside CI for now)
-# Unbounded proofs (abc pdr, k-induction) on the pad parameters, one make target each, so make -j
-# runs them side by side; sby -f fails on FAIL, UNKNOWN and ERROR. The crossing runs with the real
+# Unbounded proofs (abc pdr, k-induction) on the pad parameters (the shared TAP core and crossing
+# also on the MBIST mcu's), one make target each, so make -j runs them side by side; sby -f fails
+# on FAIL, UNKNOWN and ERROR. The crossing runs with the real
 # synchronizer and with one whose first flop may resolve late (*_late), its data tasks (*_data)
 # assume what the control tasks prove, and alb_xing:status_cover shows the status proof is not
 # vacuous. formal-<file>[-<task>] runs one.

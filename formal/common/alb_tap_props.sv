@@ -1,13 +1,92 @@
-// Proof harness of alb_tap: the state machine against the 1149.1 next-state table at every
-// rising TCK edge, TRST* reset and release, and Test-Logic-Reset after five TCKs of TMS high.
+// Proof harness of the TAP core alb_tap under any register map: the state machine against the
+// 1149.1 next-state table at every rising TCK edge, TRST* reset and release, and Test-Logic-Reset
+// after five TCKs of TMS high. The core takes a block's widths: the LBIST's (default) or, with
+// ALB_MBIST, the MBIST's from its definitions and the configuration parameters below.
 
-module alb_tap_props (
-    (* gclk *) input wire gclk,
-    input wire tms,
-    input wire tdi,
-    input wire trst_n,
-    input wire busy
+module alb_tap_props #(
+`ifdef ALB_MBIST
+    parameter integer NUM_MEMS = 1,
+    parameter integer ADDR_W = 8,
+    parameter integer DATA_W = 8,
+    parameter integer ROW_W = 6,
+    parameter integer SPARE_ROWS_MAX = 1,
+    parameter integer SPARE_IOS_MAX = 1,
+    parameter integer USER_ELEMENTS = 8,
+    parameter integer FAIL_LOG_DEPTH = 4,
+    parameter [31:0] IDCODE = 32'h1A1B_1001
+`else
+    parameter integer NUM_CHAINS = 4,
+    parameter integer MAX_CHAIN_LEN = 64,
+    parameter integer PRPG_W = 32,
+    parameter integer MISR_W = 32,
+    parameter integer NUM_DOMAINS = 1,
+    parameter integer MASK_ENTRIES = 4,
+    parameter integer CKPT_DEPTH = 8,
+    parameter integer PATTERN_W = 16,
+    parameter [31:0] IDCODE = 32'h1A1B_0001
+`endif
+) (
+    gclk,
+    tms,
+    tdi,
+    trst_n,
+    busy,
+    map_hit,
+    map_len,
+    map_writable,
+    map_lost_on_drop,
+    map_clears_lost,
+    map_target,
+    map_capture
 );
+
+  function integer max2;
+    input integer a;
+    input integer b;
+    begin
+      max2 = (a > b) ? a : b;
+    end
+  endfunction
+
+`ifdef ALB_MBIST
+  `include "alb_tap_defs.vh"
+  `include "alb_mbist_defs.vh"
+
+  // The register lengths as alb_mbist takes them.
+  localparam integer CONFIG_DR_LEN = max2(CFG_LEN, RESULT_W);
+  localparam integer ALGO_DR_LEN = max2(ALG_LEN, RESULT_W);
+  localparam integer CONTROL_DR_LEN = max2(CTL_LEN, RESULT_W);
+  localparam integer DIAG_DR_LEN = max2(DIAG_LEN, DIAG_UPD_LEN);
+  localparam integer REPAIR_DR_LEN = max2(REP_LEN, REP_UPD_LEN);
+  localparam integer WRITE_LEN_MAX = max2(
+      max2(CONFIG_DR_LEN, ALGO_DR_LEN), max2(CONTROL_DR_LEN, REPAIR_DR_LEN)
+  );
+  localparam integer READ_LEN_MAX = max2(max2(STAT_LEN, DIAG_DR_LEN), IDCODE_LEN);
+`else
+  `include "alb_lbist_defs.vh"
+
+  // The register lengths as alb_lbist takes them.
+  localparam integer WRITE_LEN_MAX = max2(
+      max2(CFG_LEN, MASK_LEN), max2(max2(EXP_LEN, CTL_LEN), CLEN_LEN)
+  );
+  localparam integer READ_LEN_MAX = max2(max2(STAT_LEN, DIAG_LEN), IDCODE_LEN);
+`endif
+  localparam integer DR_W = max2(WRITE_LEN_MAX, READ_LEN_MAX);
+  localparam integer LEN_W = $clog2(DR_W + 1);
+
+  (* gclk *) input wire gclk;
+  input wire tms;
+  input wire tdi;
+  input wire trst_n;
+  input wire busy;
+  // Any register map: every map_ input is free at every step.
+  input wire map_hit;
+  input wire [LEN_W-1:0] map_len;
+  input wire map_writable;
+  input wire map_lost_on_drop;
+  input wire map_clears_lost;
+  input wire [TGT_W-1:0] map_target;
+  input wire [DR_W-1:0] map_capture;
 
   // 1149.1 state assignments
   localparam [3:0] TLR = 4'hF;
@@ -54,14 +133,10 @@ module alb_tap_props (
   wire tck = tck_reg;
 
   alb_tap #(
-      .NUM_CHAINS(4),
-      .MAX_CHAIN_LEN(64),
-      .PRPG_W(32),
-      .MISR_W(32),
-      .NUM_DOMAINS(1),
-      .MASK_ENTRIES(4),
-      .CKPT_DEPTH(8),
-      .PATTERN_W(16)
+      .DR_W(DR_W),
+      .TGT_W(TGT_W),
+      .PAYLOAD_W(PAYLOAD_W),
+      .IDCODE(IDCODE)
   ) dut (
       .tck(tck),
       .tms(tms),
@@ -70,13 +145,21 @@ module alb_tap_props (
       .tdo(),
       .tdo_en(),
       .tlr(),
+      .tlr_next(),
+      .ir(),
+      .result(),
+      .map_hit(map_hit),
+      .map_len(map_len),
+      .map_writable(map_writable),
+      .map_lost_on_drop(map_lost_on_drop),
+      .map_clears_lost(map_clears_lost),
+      .map_target(map_target),
+      .map_capture(map_capture),
       .upd_accept(),
       .upd_target(),
       .upd_payload(),
       .upd_lost_write(),
-      .busy(busy),
-      .status_word('0),
-      .progress(16'd0)
+      .busy(busy)
   );
 
   wire [3:0] state = dut.state_reg;

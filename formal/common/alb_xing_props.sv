@@ -1,9 +1,22 @@
-// Proof harness of alb_xing. Config path: every write strobe delivers, whole, the bundle of the
-// last request loaded into the holding register, once. Status path (ALB_XING_STATUS): every
-// TCK-side copy takes a snapshot held for at least one clk period that is the word last published.
-// Data words are tracked at one free, fixed bit position (bit_pos), so the proof covers every bit.
+// Proof harness of the crossing alb_xing. Config path: every write strobe delivers, whole, the
+// bundle of the last request loaded into the holding register, once. Status path
+// (ALB_XING_STATUS): every TCK-side copy takes a snapshot held for at least one clk period that is
+// the word last published. Data words (the status word with its run flag) are tracked at one free,
+// fixed bit position (bit_pos), so the proof covers every bit. The crossing takes a block's widths:
+// the LBIST's (default) or, with ALB_MBIST, the MBIST's from its definitions and the configuration
+// parameters below.
 
 module alb_xing_props #(
+`ifdef ALB_MBIST
+    parameter integer NUM_MEMS = 1,
+    parameter integer ADDR_W = 8,
+    parameter integer DATA_W = 8,
+    parameter integer ROW_W = 6,
+    parameter integer SPARE_ROWS_MAX = 1,
+    parameter integer SPARE_IOS_MAX = 1,
+    parameter integer USER_ELEMENTS = 8,
+    parameter integer FAIL_LOG_DEPTH = 4
+`else
     parameter integer NUM_CHAINS = 4,
     parameter integer MAX_CHAIN_LEN = 64,
     parameter integer PRPG_W = 32,
@@ -12,6 +25,7 @@ module alb_xing_props #(
     parameter integer MASK_ENTRIES = 4,
     parameter integer CKPT_DEPTH = 8,
     parameter integer PATTERN_W = 16
+`endif
 ) (
     gclk,
     tck_go,
@@ -22,10 +36,18 @@ module alb_xing_props #(
     target_in,
     payload_in,
     lost_write_in,
-    status_in
+    status_in,
+    status_run_in
 );
 
+`ifdef ALB_MBIST
+  `include "alb_tap_defs.vh"
+  `include "alb_mbist_defs.vh"
+`else
   `include "alb_lbist_defs.vh"
+  localparam integer PROGRESS_W = PATTERN_W;
+`endif
+  localparam integer WORD_W = STATUS_WORD_W + 1;  // the status word and its run flag
 
   (* gclk *) input wire gclk;
   input wire tck_go;  // TCK edge wanted on this step
@@ -37,6 +59,7 @@ module alb_xing_props #(
   input wire [PAYLOAD_W-1:0] payload_in;
   input wire lost_write_in;
   input wire [STATUS_WORD_W-1:0] status_in;
+  input wire status_run_in;
 
   // ---------------------------------------------------------------- clocks
   // clk toggles on every step. A TCK level lasts at least one clk period (two steps), which is
@@ -72,8 +95,8 @@ module alb_xing_props #(
     end
   end
 
-  // The TAP sends only its six targets.
-  always @* assume (target_in <= TGT_CHAINLEN);
+  // The TAP sends only the block's targets.
+  always @* assume (target_in < NUM_TGT);
 
   // ---------------------------------------------------------------- TAP side, as alb_tap drives it
   // Rising-edge flops. TRST* sets the TLR flag at once and holds the state machine in
@@ -123,25 +146,17 @@ module alb_xing_props #(
   reg rst_n_reg = 1'b0;
   always @(posedge clk) rst_n_reg <= rst_n_in;
 
-  wire wr_config;
-  wire wr_mask;
-  wire wr_expect;
-  wire wr_control;
-  wire wr_diag;
-  wire wr_chain_len;
+  wire [NUM_TGT-1:0] wr_strobe;
   wire [PAYLOAD_W-1:0] wr_payload;
   wire wr_lost_write;
   wire [STATUS_WORD_W-1:0] tck_status_word;
 
   alb_xing #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
-      .PRPG_W(PRPG_W),
-      .MISR_W(MISR_W),
-      .NUM_DOMAINS(NUM_DOMAINS),
-      .MASK_ENTRIES(MASK_ENTRIES),
-      .CKPT_DEPTH(CKPT_DEPTH),
-      .PATTERN_W(PATTERN_W)
+      .TGT_W(TGT_W),
+      .NUM_TGT(NUM_TGT),
+      .PAYLOAD_W(PAYLOAD_W),
+      .STATUS_W(STATUS_WORD_W),
+      .PROGRESS_W(PROGRESS_W)
   ) dut (
       .tck(tck),
       .tlr(tlr_reg),
@@ -155,17 +170,13 @@ module alb_xing_props #(
       .tck_progress(),
       .clk(clk),
       .rst_n(rst_n_reg),
-      .wr_config(wr_config),
-      .wr_mask(wr_mask),
-      .wr_expect(wr_expect),
-      .wr_control(wr_control),
-      .wr_diag(wr_diag),
-      .wr_chain_len(wr_chain_len),
+      .wr_strobe(wr_strobe),
       .wr_payload(wr_payload),
       .wr_lost_write(wr_lost_write),
       .tap_reset(),
       .status_word(status_in),  // any value; sampled on clk edges only
-      .patterns_done({PATTERN_W{1'b0}})
+      .status_run(status_run_in),
+      .progress({PROGRESS_W{1'b0}})
   );
 
   // Handshake and control facts are asserted by the control tasks and assumed by the data tasks
@@ -185,7 +196,8 @@ module alb_xing_props #(
   always @(posedge gclk) bit_pos <= bit_pos;
   always @* assume (bit_pos < PAYLOAD_W);
 
-  wire [5:0] strobes = {wr_chain_len, wr_diag, wr_control, wr_expect, wr_mask, wr_config};
+  wire [NUM_TGT-1:0] strobes = wr_strobe;
+  wire [NUM_TGT-1:0] strobe_one = {{(NUM_TGT - 1) {1'b0}}, 1'b1};
   wire any_strobe = |strobes;
 
   reg tlr_at_rise = 1'b1;  // as the TLR flag at power-up
@@ -218,10 +230,10 @@ module alb_xing_props #(
 
   always @* begin
     if (rst_n_reg) begin
-      `ALB_XING_FACT((strobes & (strobes - 6'd1)) == 6'd0);
+      `ALB_XING_FACT((strobes & (strobes - strobe_one)) == {NUM_TGT{1'b0}});
       if (any_strobe) begin
         `ALB_XING_FACT(pending);
-        `ALB_XING_FACT(strobes == (6'd1 << issued_target));
+        `ALB_XING_FACT(strobes == (strobe_one << issued_target));
         `ALB_XING_FACT(wr_lost_write == issued_lost_write);
       end
     end
@@ -252,14 +264,17 @@ module alb_xing_props #(
   // Publish: the clk side loads the snapshot and toggles s_req. Copy: the TCK side loads
   // status_copy_reg on a rising edge. Both events are the design's; what they move is checked
   // at bit_pos against the harness's own record of the live word at each publish.
-  reg [$clog2(STATUS_WORD_W)-1:0] bit_pos;  // free initial value, then held
+  reg [$clog2(WORD_W)-1:0] bit_pos;  // free initial value, then held
   always @(posedge gclk) bit_pos <= bit_pos;
-  always @* assume (bit_pos < STATUS_WORD_W);
+  always @* assume (bit_pos < WORD_W);
 
+  wire [WORD_W-1:0] live_word = {status_run_in, status_in};
+  wire [WORD_W-1:0] snapshot_word = {dut.snapshot_run_reg, dut.snapshot_reg};
+  wire [WORD_W-1:0] copy_word = {dut.copy_run_reg, tck_status_word};
   wire publish_now = clk_rise && dut.publish;
   wire copy_now = tck_rise && !tlr_reg && (dut.tlr_hold_reg == 3'd0) &&
       (dut.s_req_tck_sync != dut.s_ack_reg);
-  wire snapshot_bit = dut.snapshot_reg[bit_pos];
+  wire snapshot_bit = snapshot_word[bit_pos];
 
   reg published_valid = 1'b0;  // some word was published since power-up
   reg publish_prev = 1'b0;  // a publish one step ago: the snapshot changed at this step
@@ -273,7 +288,7 @@ module alb_xing_props #(
     snapshot_prev_bit <= snapshot_bit;
     if (publish_now) begin
       published_valid <= 1'b1;
-      published_bit   <= status_in[bit_pos];
+      published_bit   <= live_word[bit_pos];
     end
     if (tck_rise && tlr_reg) begin
       copy_known <= 1'b1;
@@ -303,7 +318,7 @@ module alb_xing_props #(
       assert (snapshot_bit == published_bit);
     end
     if (copy_known) begin
-      assert (tck_status_word[bit_pos] == copy_expected_bit);
+      assert (copy_word[bit_pos] == copy_expected_bit);
     end
   end
 `endif

@@ -2,8 +2,9 @@
 # are free, so a STOP strobe can hit every state and sub-phase of a run. A harness counter starts
 # at the strobe (STOP in CHECK..COMPARE). Checked: from the first clk reset on, every clk_en is low
 # from the cycle after the strobe until IDLE, and IDLE comes before the counter reaches
-# ABORT_CYCLES_MAX (8). pad sizes with two domains; unbounded (abc pdr). Run from the repository
-# root: paths in [files] are relative to it.
+# ABORT_CYCLES_MAX (8). pad sizes with two domains; unbounded (abc pdr). One clock and no
+# multiclock: every step is a clk cycle, the clock never idles. Run from the repository root:
+# paths in [files] are relative to it.
 
 [options]
 mode prove

@@ -2,8 +2,9 @@
 # free payload (every divider, settle, chain length and pattern count), and CONTROL strobes,
 # check_err, flush_done, flush_fail and cmp_done are free. Checked: from the first clk reset on,
 # scan_en is low in every cycle whose clk_en is partial, or nonzero in CAPTURE. pad sizes with
-# one, two and four domains (tasks d1, d2, d4); unbounded (abc pdr). Run from the repository
-# root: paths in [files] are relative to it.
+# one, two and four domains (tasks d1, d2, d4); unbounded (abc pdr). One clock and no multiclock:
+# every step is a clk cycle, the clock never idles. Run from the repository root: paths in [files]
+# are relative to it.
 
 [tasks]
 d1
