@@ -111,7 +111,10 @@ Integration
 JTAG registers
 --------------
 
-5-bit IR, captured as ``00001``. IDCODE is selected in Test-Logic-Reset.
+5-bit IR, captured as ``00001``. IDCODE is selected in Test-Logic-Reset. The TAP core shared with
+the memory BIST (``alb_tap``) decodes IDCODE and BYPASS and applies the length, result and
+LOST_WRITE rules below; ``alb_lbist_regmap`` gives it the private registers of this table
+(Unit interfaces, "TAP core and register map").
 
 ====== ======== ===================== ===================================================
 IR     register update (Update-DR)    capture (Capture-DR), LSB nearest TDO
@@ -241,7 +244,9 @@ the previous item: software retries until the echo matches.
 The crossing
 ------------
 
-Three paths, nothing else crosses.
+Three paths, nothing else crosses. The crossing (``alb_xing``) is shared with the memory BIST and
+knows only widths and targets: one write strobe per target, the status word with its run flag, a
+progress count (Alphecca-MBIST units, "Crossing").
 
 **Config path, TCK to clk.** Two-phase toggle handshake.
 
@@ -286,8 +291,9 @@ acknowledges. A stopped TCK freezes the copy.
 
 **Progress.** Patterns done, Gray-coded in a clk register, one synchronizer per bit, converted to
 binary on the TCK side. It steps at most once per pattern (at least 5 clk cycles). It returns to
-0 at RUN and clk reset, a multi-bit step: while the status copy shows no run in progress the TCK
-side takes a value only when two consecutive samples agree; during a run it takes every sample.
+0 at RUN and clk reset, a multi-bit step. A run flag (state in CHECK .. COMPARE or ABORT) crosses
+in the status snapshot with the status word: while the copied flag is low the TCK side takes a
+value only when two consecutive samples agree; while it is high it takes every sample.
 
 Run sequence
 ------------

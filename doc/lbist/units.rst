@@ -1,75 +1,62 @@
 Unit interfaces
 ===============
 
-Every unit takes the configuration parameters (NUM_CHAINS, MAX_CHAIN_LEN, PRPG_W, MISR_W,
+Every LBIST unit takes the configuration parameters (NUM_CHAINS, MAX_CHAIN_LEN, PRPG_W, MISR_W,
 NUM_DOMAINS, MASK_ENTRIES, CKPT_DEPTH, PATTERN_W) and includes ``alb_lbist_defs.vh`` for the names
-below. "reg" marks an output driven straight from a flop; "pulse" is high for one cycle. All
+below; the shared TAP core and crossing take widths only. "reg" marks an output driven straight from a flop; "pulse" is high for one cycle. All
 clk-side pulses and levels are registered unless the table says "comb".
 
 Wrappers
 --------
 
-============ ===================================================================================
+============ =============================================================
 module       ports
-============ ===================================================================================
+============ =============================================================
 alb_sync     #(WIDTH, STAGES=2) clk, d[WIDTH], q[WIDTH]. Not reset.
 alb_rst_sync clk, arst_n (asynchronous), rst_n: asserts at once, releases after two clk edges.
 alb_ram      #(DEPTH, WIDTH) clk, wr_en, wr_addr, wr_data, rd_en, rd_addr, rd_data (registered,
              one cycle after rd_en). Flop array, no reset (valid bits live beside it).
-============ ===================================================================================
+============ =============================================================
 
-alb_tap (tck)
--------------
+TAP core and register map (tck)
+-------------------------------
 
-============== ==== =====================================================================
-port           dir  meaning
-============== ==== =====================================================================
-tck, tms, tdi  in
-trst_n         in   raw TRST*; goes through alb_rst_sync inside
-tdo, tdo_en    out  reg, falling edge; tdo_en high in Shift-DR and Shift-IR
-tlr            out  reg, the TLR flag (asynchronously set by TRST*, else state_next == TLR)
-upd_accept     out  reg, set on the rising edge into Update-DR when a writable register had
-                    its length shifted and ``busy`` is low; cleared on the next rising edge;
-                    not reset by TRST*
-upd_target     out  reg, TGT_* of the register, latched with upd_accept
-upd_payload    out  shift register bits [PAYLOAD_W-1:0], stable through Update-DR
-upd_lost_write out  TCK-side LOST_WRITE flag as the bundle carries it (0 for CONFIG)
-busy           in   from alb_xing: a bundle is held (req != ack_sync)
-status_word    in   TCK-side copy of the status snapshot [STATUS_WORD_W-1:0]
-progress       in   patterns done [PATTERN_W-1:0], TCK side
-============== ==== =====================================================================
+``alb_tap`` is the TAP core shared with the memory BIST: its ports are in the Alphecca-MBIST
+units document, section "TAP core". The LBIST binds DR_W to its longest register (CONFIG: 165 on
+mcu, 97 on pad), TGT_W = 3, PAYLOAD_W = CFG_LEN and its IDCODE; ``alb_lbist`` computes DR_W.
+
+``alb_lbist_regmap`` (combinational) takes ``ir``, ``result``, ``tck_status_word`` and
+``tck_progress`` and drives the core's ``map_`` ports. IDCODE, BYPASS and every other code are
+the core's (``map_hit`` low).
+
+======== ======== ======== ============ =========== ============ ===============================
+IR       map_len  writable lost on drop clears lost target       capture
+======== ======== ======== ============ =========== ============ ===============================
+CONFIG   CFG_LEN  yes      yes          yes         TGT_CONFIG   result
+MASK     MASK_LEN yes      yes                      TGT_MASK     result
+EXPECT   EXP_LEN  yes      yes                      TGT_EXPECT   result
+CHAINLEN CLEN_LEN yes      yes                      TGT_CHAINLEN result
+CONTROL  CTL_LEN  yes                               TGT_CONTROL  result
+STATUS   STAT_LEN                                                progress, status fields, result
+DIAG     DIAG_LEN yes                               TGT_DIAG     echo and item data, result
+======== ======== ======== ============ =========== ============ ===============================
 
 alb_xing (both)
 ---------------
 
-================ ==== =======================================================================
-port             dir  meaning
-================ ==== =======================================================================
-tck              in
-tlr              in   TLR flag from alb_tap; synchronously resets the TCK side
-upd_*            in   from alb_tap; loaded into the holding register on the falling edge
-busy             out  TCK side, req != ack_sync
-tck_status_word  out  TCK-side snapshot copy (reset to 0 in TLR)
-tck_progress     out  TCK-side patterns done (reset to 0 in TLR)
-clk, rst_n       in
-wr_config,       out  pulse, one cycle each, one target at a time
-wr_mask,
-wr_expect,
-wr_control,
-wr_diag
-wr_payload       out  reg [PAYLOAD_W-1:0], captured bundle payload, held until the next capture
-wr_lost_write    out  reg, captured LOST_WRITE bit, valid with the strobe
-tap_reset        out  synchronized TLR flag (level)
-status_word      in   live status word from alb_diag
-patterns_done    in   binary progress from alb_seq
-================ ==== =======================================================================
+The crossing shared with the memory BIST: its ports are in the Alphecca-MBIST units document,
+section "Crossing". The LBIST binds TGT_W = 3, NUM_TGT = 6, PAYLOAD_W = CFG_LEN, STATUS_W =
+STATUS_WORD_W and PROGRESS_W = PATTERN_W; ``alb_lbist`` names the strobes ``wr_config``,
+``wr_mask``, ``wr_expect``, ``wr_control``, ``wr_diag`` and ``wr_chain_len`` (``wr_strobe``
+bit TGT_*), feeds ``progress`` from ``patterns_done``, and drives ``status_run`` from the status
+word: state in CHECK .. COMPARE or ABORT.
 
 alb_seq (clk)
 -------------
 
-================ ==== =======================================================================
+================ ==== ============================================================
 port             dir  meaning
-================ ==== =======================================================================
+================ ==== ============================================================
 wr_config        in   CONFIG strobe; applied when not run_active
 wr_control       in   CONTROL strobe (RUN, STOP, CLEAR bits of wr_payload)
 wr_payload       in
@@ -103,27 +90,27 @@ flush_fail       in   with flush_done: a chain has a code
 cmp_done         in   pulse from alb_cmp, final compare done
 scan_en, clk_en, out  reg, to the chip
 lbist_active
-================ ==== =======================================================================
+================ ==== ============================================================
 
 alb_prpg (clk)
 --------------
 
-============================= ==== ========================================================
+============================= ==== =============================================
 port                          dir  meaning
-============================= ==== ========================================================
+============================= ==== =============================================
 cfg_seed, cfg_poly            in
 prpg_load, pattern_shift      in   load the seed; step on a pattern shift pulse
 si_enable, si_flush           in
 flush_bits[NUM_CHAINS]        in   from alb_diag, valid in every flush pulse cycle
 chain_si[NUM_CHAINS]          out  falling-edge lock-up flops; 0 in reset and when disabled
-============================= ==== ========================================================
+============================= ==== =============================================
 
 alb_cmp (clk)
 -------------
 
-============================ ==== ==========================================================
+============================ ==== ===============================================
 port                         dir  meaning
-============================ ==== ==========================================================
+============================ ==== ===============================================
 chain_so[NUM_CHAINS]         in   from the chip
 so_sample[NUM_CHAINS]        out  falling-edge sample of chain_so (alb_diag reads it too)
 wr_mask, wr_expect,          in   applied when not run_active
@@ -143,14 +130,14 @@ mask_full_err                out  pulse, ADD on a full table
 diag_ckpt_idx                in   checkpoint number for DIAG
 diag_ckpt_sig, _valid        out  observed checkpoint (registered read)
 final_sig, final_valid       out  reg, final signature of the last run
-============================ ==== ==========================================================
+============================ ==== ===============================================
 
 alb_diag (clk)
 --------------
 
-============================ ==== ==========================================================
+============================ ==== ===============================================
 port                         dir  meaning
-============================ ==== ==========================================================
+============================ ==== ===============================================
 cfg_patterns, cfg_seed,       in   for the checks
 cfg_poly, cfg_chain_len,
 cfg_klog
@@ -175,7 +162,7 @@ cmp_fail .. final_compared   in   from alb_cmp, for the verdict and STATUS
 diag_ckpt_idx                out  to alb_cmp
 diag_ckpt_sig .. final_valid in   from alb_cmp
 status_word                  out  reg [STATUS_WORD_W-1:0], the live status word
-============================ ==== ==========================================================
+============================ ==== ===============================================
 
 Timing contracts
 ----------------
