@@ -173,10 +173,11 @@ mutants-lbist: $(VENV)/.installed
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --venv $(abspath $(VENV)) --jobs 4 \
 	  --reuse $(abspath $(BUILD)) --cxx-opt="$(MUTANT_CXX_OPT)"
 
+# The user's view: the Tcl layer from OpenOCD against the mcu top with the 16x16 fixture on a good
+# die, a stuck-at fault and a broken chain, as a transcript checked reply by reply against the model.
 demo: demo-lbist
-demo-lbist: $(BUILD)/top_mcu/Vtb_alb_top $(VENV)/.installed
-	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider dv/lbist/top -s \
-	  -k "test_top and mcu_pass and not ckpts and not masked"
+demo-lbist: $(BUILD)/ocd_mcu_fx/Vtb_alb_ocd $(VENV)/.installed
+	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) dv/lbist/ocd/alb_demo.py
 
 # ---------------------------------------------------------------- synthesis and timing (outside CI)
 synth: synth-lbist

@@ -71,8 +71,11 @@ module tb_alb_ocd;
 `ifdef ALB_FIXTURE
   // Fixture: 16x16 multiplier on 32 chains of 12 cells over the four gated clocks.
   // +stuck_so=<c> holds chain_so[c] at 0 for the whole run (a broken chain).
+  // +stuck_d=<k> [+stuck_d_value=<v>] holds the functional input d of multiplier cell k at v
+  // (default 0): a stuck-at fault that only capture sees, so the flush passes and the run FAILs.
   localparam integer FX_WIDTH = 16;
   localparam integer FX_CHAIN_LEN = 12;
+  localparam integer FX_MUL_CELLS = 22 * FX_WIDTH + 13;  // fixture, "Cell layout and counts"
   wire  [NUM_CHAINS-1:0] fx_chain_so;
   logic [NUM_CHAINS-1:0] stuck_so_mask;
 
@@ -99,6 +102,35 @@ module tb_alb_ocd;
   );
 
   assign chain_so = fx_chain_so & ~stuck_so_mask;
+
+  integer stuck_d_cell;
+  logic   stuck_d_value;
+  logic   stuck_d_read;
+
+  initial begin : stuck_d_arg
+    integer value;
+    stuck_d_cell = -1;
+    value = 0;
+    if ($value$plusargs("stuck_d=%d", stuck_d_cell)) begin
+      if (stuck_d_cell < 0 || stuck_d_cell >= FX_MUL_CELLS)
+        $fatal(1, "stuck_d cell %0d out of range 0..%0d", stuck_d_cell, FX_MUL_CELLS - 1);
+      void'($value$plusargs("stuck_d_value=%d", value));
+      if (value != 0 && value != 1) $fatal(1, "stuck_d_value %0d is not 0 or 1", value);
+    end
+    stuck_d_value = value[0];
+    stuck_d_read  = 1'b1;
+  end
+
+  // A force per cell: generate blocks take only constant indices.
+  genvar gk;
+  generate
+    for (gk = 0; gk < FX_MUL_CELLS; gk = gk + 1) begin : g_stuck_d
+      initial begin
+        wait (stuck_d_read === 1'b1);
+        if (stuck_d_cell == gk) force u_fixture.u_mul.g_cell[gk].u_cell.d = stuck_d_value;
+      end
+    end
+  endgenerate
 `else
   generate
     for (gc = 0; gc < NUM_CHAINS; gc = gc + 1) begin : g_chain
@@ -135,7 +167,7 @@ module tb_alb_ocd;
     integer commands;
     integer cmd;
     integer c;
-    string port_file;
+    string  port_file;
 
     por_n = 1'b0;
     srst = 1'b0;

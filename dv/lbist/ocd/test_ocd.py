@@ -15,6 +15,8 @@ import pytest
 
 REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "lbist" / "model"))
+sys.path.insert(0, str(REPO / "dv" / "lbist" / "ocd"))
+import alb_demo  # noqa: E402
 import alb_model as model  # noqa: E402
 
 BUILD = Path(os.environ.get("ALB_BUILD", REPO / "build"))
@@ -353,3 +355,25 @@ def test_ocd_fixture_stuck_so(tmp_path):
     assert status and status[-1] == expected, f"{status[-1:]!r}, expected {expected!r}"
     check_diag(diag, [(length, model.ERR_NAMES[code] if code else "OK")
                       for code, length in flush])
+
+
+def test_ocd_fixture_stuck_d(tmp_path):
+    """The demo's stuck-at fault (bench +stuck_d): the flush passes, the run FAILs at the
+    checkpoint and window of the kyupy model with that fault, and DIAG shows its signatures."""
+    assert (alb_demo.SEED, alb_demo.PATTERNS) == (SEED, FX_PATTERNS)
+    klog, runs = alb_demo.fixture_runs()
+    good, stuck = runs["good"], runs["stuck"]
+    assert (good.final, good.checkpoints) == fixture_signatures(FX_PATTERNS, SEED, klog)
+    status = model.expected_status(CFG, FX_PATTERNS, klog, stuck, dict(enumerate(good.checkpoints)),
+                                   good.final)
+    expected = status_line(status)
+    assert expected.startswith("FAIL"), expected
+
+    tcl, _ = make_case("fx_stuck_d", FX_PATTERNS, diag=True, signatures=fixture_signatures)
+    output = run_session(tmp_path, [tcl], sim_path=FX_SIM,
+                         plusargs=[f"+stuck_d={alb_demo.STUCK_CELL}",
+                                   f"+stuck_d_value={alb_demo.STUCK_VALUE}"])
+    status_lines, diag = case_lines(output, "fx_stuck_d")
+    assert status_lines and status_lines[-1] == expected, \
+        f"{status_lines[-1:]!r}, model {expected!r}"
+    check_diag(diag, [(CHAIN_LEN, "OK")] * CFG.num_chains, stuck.final, stuck.checkpoints)
