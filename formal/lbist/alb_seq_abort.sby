@@ -20,3 +20,4 @@ prep -top alb_seq_abort_props
 formal/lbist/alb_seq_abort_props.sv
 rtl/lbist/alb_seq.v
 rtl/lbist/alb_lbist_defs.vh
+rtl/common/alb_tap_defs.vh

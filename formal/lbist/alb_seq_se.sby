@@ -27,3 +27,4 @@ prep -top alb_seq_se_props
 formal/lbist/alb_seq_se_props.sv
 rtl/lbist/alb_seq.v
 rtl/lbist/alb_lbist_defs.vh
+rtl/common/alb_tap_defs.vh

@@ -1,6 +1,9 @@
 // Alphecca-LBIST shared definitions: derived widths, codes, states and JTAG register layouts.
 // Included inside a module body after its configuration parameters (NUM_CHAINS, MAX_CHAIN_LEN,
-// PRPG_W, MISR_W, NUM_DOMAINS, MASK_ENTRIES, CKPT_DEPTH, PATTERN_W).
+// PRPG_W, MISR_W, NUM_DOMAINS, MASK_ENTRIES, CKPT_DEPTH, PATTERN_W). It brings in the JTAG
+// definitions shared with the TAP core.
+
+`include "alb_tap_defs.vh"
 
 // Each unit uses only part of this table.
 /* verilator lint_off UNUSEDPARAM */
@@ -14,7 +17,6 @@ localparam integer CKPT_IDX_W = (CKPT_DEPTH > 1) ? $clog2(CKPT_DEPTH) : 1;
 localparam integer MASK_IDX_W = (MASK_ENTRIES > 1) ? $clog2(MASK_ENTRIES) : 1;
 
 // ---------------------------------------------------------------- small fixed widths
-localparam integer RESULT_W = 2;
 localparam integer STATE_W = 4;
 localparam integer VERDICT_W = 2;
 localparam integer ERR_W = 4;
@@ -24,14 +26,12 @@ localparam integer KLOG_W = 4;  // checkpoint interval 2^k, k = 0..15
 localparam integer SETTLE_W = 2;  // SE settle = field + 1 (1..4 cycles)
 localparam integer TGT_W = 3;
 localparam integer NUM_TGT = 6;  // crossing targets, one write strobe each
-localparam integer IR_W = 5;
 localparam integer MASK_OP_W = 2;
 localparam integer DIAG_IDX_W = 8;
 localparam integer DIAG_CLASS_W = 2;
 localparam integer DIAG_NUM_W = 6;
 
-// ---------------------------------------------------------------- IR codes
-localparam [IR_W-1:0] IR_IDCODE = 5'h01;
+// ---------------------------------------------------------------- IR codes of the block's map (IDCODE, BYPASS: alb_tap_defs.vh)
 localparam [IR_W-1:0] IR_CONFIG = 5'h08;
 localparam [IR_W-1:0] IR_MASK = 5'h09;
 localparam [IR_W-1:0] IR_EXPECT = 5'h0A;
@@ -39,13 +39,6 @@ localparam [IR_W-1:0] IR_CONTROL = 5'h0B;
 localparam [IR_W-1:0] IR_STATUS = 5'h0C;
 localparam [IR_W-1:0] IR_DIAG = 5'h0D;
 localparam [IR_W-1:0] IR_CHAINLEN = 5'h0E;
-localparam [IR_W-1:0] IR_BYPASS = 5'h1F;  // and every undefined code
-localparam [IR_W-1:0] IR_CAPTURE = 5'b00001;  // loaded in Capture-IR
-
-// ---------------------------------------------------------------- result field (bits [1:0] of every private DR)
-localparam [RESULT_W-1:0] RES_OK = 2'd0;
-localparam [RESULT_W-1:0] RES_DROPPED_BUSY = 2'd1;
-localparam [RESULT_W-1:0] RES_DROPPED_SHORT = 2'd2;
 
 // ---------------------------------------------------------------- crossing targets
 localparam [TGT_W-1:0] TGT_CONFIG = 3'd0;
@@ -179,7 +172,6 @@ localparam integer STAT_LEN = STAT_PROGRESS_LSB + PATTERN_W;
 
 // ---------------------------------------------------------------- crossing bundle
 localparam integer PAYLOAD_W = CFG_LEN;  // longest written register (checked in alb_lbist)
-localparam integer IDCODE_LEN = 32;
 
 // ---------------------------------------------------------------- flush (chain integrity)
 localparam integer FLUSH_POL_PASSES = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 0;

@@ -49,7 +49,7 @@ def sim_log():
     OUT.mkdir(parents=True, exist_ok=True)
     vvp = OUT / "tb_alb_netlist_x.vvp"
     # Functional cell models with a unit delay per cell: no timing checks, no specify blocks.
-    cmd = [iverilog, "-g2012", "-DFUNCTIONAL", "-DUNIT_DELAY=#1", "-Irtl/lbist",
+    cmd = [iverilog, "-g2012", "-DFUNCTIONAL", "-DUNIT_DELAY=#1", "-Irtl/lbist", "-Irtl/common",
            "-Idv/common/jtag", "-o", str(vvp), "-s", "tb_alb_netlist_x",
            str(CELL_MODELS / "primitives.v"), str(CELL_MODELS / "sky130_fd_sc_hd.v"), str(NETLIST),
            "dv/lbist/top/alb_tb_chain.sv", "dv/lbist/top/alb_tb_icg.sv",

@@ -72,7 +72,8 @@ def verilog_dump(tmp_path, params):
     assert shutil.which("iverilog") and shutil.which("vvp"), "Icarus Verilog is required"
     vvp = tmp_path / "regs_dump.vvp"
     overrides = [f"-Pregs_dump.{name}={value}" for name, value in params.items()]
-    run(["iverilog", "-g2005", "-I", str(REPO / "rtl" / "lbist"), *overrides, "-o", str(vvp),
+    run(["iverilog", "-g2005", "-I", str(REPO / "rtl" / "lbist"), "-I", str(REPO / "rtl" / "common"),
+         *overrides, "-o", str(vvp),
          str(HERE / "regs_dump.v")])
     return parse_dump(run(["vvp", "-n", str(vvp)]), "regs_dump.v")
 
