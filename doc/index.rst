@@ -11,6 +11,14 @@ Alphecca-LBIST
 
 .. toctree::
    :maxdepth: 1
+   :caption: Memory BIST
+
+   mbist/spec
+   mbist/units
+   mbist/verification
+
+.. toctree::
+   :maxdepth: 1
    :caption: Project
 
    verification
