@@ -1,6 +1,6 @@
 // JTAG task library, included inside a bench module that declares logic tck, tms, tdi, trst_n
-// and wire tdo. Inputs change while TCK is low, TDO is sampled at the rising edge, and the
-// library tracks the TAP state it believes the target is in (jtag_state, -1 before a reset).
+// and wires tdo and tdo_en. Inputs change while TCK is low, TDO is sampled four-state at the rising
+// edge, and the library tracks the TAP state it believes the target is in (-1 before a reset).
 
 localparam int JTAG_MAX_DR = 256;
 
@@ -29,6 +29,12 @@ int jtag_cycles = 0;
 // point of a scan; 0 disarms.
 int jtag_stop_after_edges = 0;
 int jtag_stop_ns = 0;
+// A TDO bit sampled while tdo_en is high must be 0 or 1: an X or Z ends the simulation with
+// $fatal (only a four-state simulator can see one). A bench whose model predicts X in some bits
+// of a DR capture sets those bits in jtag_tdo_x_ok for that scan and compares them itself.
+logic [JTAG_MAX_DR-1:0] jtag_tdo_x_ok = '0;
+int jtag_dr_bit = -1;  // bit of the DR scan being shifted, -1 outside one
+int jtag_ir = -1;  // last IR shifted in, for the message
 
 function automatic int jtag_next_state(int state, bit tms_bit);
   case (state)
@@ -110,11 +116,21 @@ task automatic jtag_stop_tck(int ns);
   #(ns * 1ns);
 endtask
 
-task automatic jtag_clock(input bit tms_bit, input bit tdi_bit, output bit tdo_bit);
+task automatic jtag_tdo_unknown(input logic tdo_bit);
+  string where;
+  where = jtag_state_name(jtag_state);
+  if (jtag_dr_bit >= 0) where = $sformatf("%0s bit %0d", where, jtag_dr_bit);
+  if (jtag_ir >= 0) where = $sformatf("%0s, IR 0x%02h", where, jtag_ir[4:0]);
+  $fatal(1, "jtag: TDO is %b while tdo_en is high, in %0s", tdo_bit, where);
+endtask
+
+task automatic jtag_clock(input bit tms_bit, input bit tdi_bit, output logic tdo_bit);
   tms <= tms_bit;  // nonblocking: logic on the falling edge just before still sees the old value
   tdi <= tdi_bit;
   #(jtag_half_ns * 1ns);
   tdo_bit = tdo;  // driven since the previous falling edge
+  if (tdo_en === 1'b1 && $isunknown(tdo_bit) && !(jtag_dr_bit >= 0 && jtag_tdo_x_ok[jtag_dr_bit]))
+    jtag_tdo_unknown(tdo_bit);
   tck = 1'b1;
   jtag_tms_ones = tms_bit ? jtag_tms_ones + 1 : 0;
   if (jtag_state >= 0) jtag_state = jtag_next_state(jtag_state, tms_bit);
@@ -172,8 +188,8 @@ task automatic jtag_tms_walk(int n, int seed);
   end
 endtask
 
-task automatic jtag_ir_scan(input bit [4:0] ir, output bit [4:0] captured);
-  bit tdo_bit;
+task automatic jtag_ir_scan(input bit [4:0] ir, output logic [4:0] captured);
+  logic tdo_bit;
   if (jtag_state != JTAG_RTI) jtag_goto(JTAG_RTI);
   jtag_clock(1'b1, 1'b0, tdo_bit);  // Select-DR-Scan
   jtag_clock(1'b1, 1'b0, tdo_bit);  // Select-IR-Scan
@@ -183,6 +199,7 @@ task automatic jtag_ir_scan(input bit [4:0] ir, output bit [4:0] captured);
     jtag_clock(i == 4, ir[i], tdo_bit);
     captured[i] = tdo_bit;
   end
+  jtag_ir = ir;
   jtag_clock(1'b1, 1'b0, tdo_bit);  // Update-IR
   jtag_clock(1'b0, 1'b0, tdo_bit);  // Run-Test/Idle
 endtask
@@ -193,7 +210,7 @@ endtask
 task automatic jtag_dr_scan_cut(input int len, input logic [JTAG_MAX_DR-1:0] din,
                                 output logic [JTAG_MAX_DR-1:0] dout, input int nshift,
                                 input bit update);
-  bit tdo_bit;
+  logic tdo_bit;
   dout = '0;
   if (nshift > JTAG_MAX_DR || len > JTAG_MAX_DR)
     $fatal(1, "jtag_dr_scan_cut: %0d bits exceed JTAG_MAX_DR", nshift);
@@ -205,9 +222,11 @@ task automatic jtag_dr_scan_cut(input int len, input logic [JTAG_MAX_DR-1:0] din
   end else begin
     jtag_clock(1'b0, 1'b0, tdo_bit);  // Shift-DR
     for (int i = 0; i < nshift; i++) begin
+      jtag_dr_bit = i;
       jtag_clock(i == nshift - 1, din[i], tdo_bit);
       dout[i] = tdo_bit;
     end
+    jtag_dr_bit = -1;
   end
   if (update) begin
     jtag_clock(1'b1, 1'b0, tdo_bit);  // Update-DR

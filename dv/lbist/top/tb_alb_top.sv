@@ -240,6 +240,9 @@ module tb_alb_top;
   integer exp_final_valid;
   reg [63:0] exp_final_sig;
   reg exp_ckpt_valid[CKPT_DEPTH];
+  reg [63:0] exp_final_xbits;  // bits the four-state model leaves unknown
+  reg [63:0] exp_ckpt_xbits[CKPT_DEPTH];
+  logic [JTAG_MAX_DR-1:0] diag_x_ok;  // DIAG capture bits that may read X
   reg [63:0] exp_ckpt_sig[CKPT_DEPTH];
   reg exp_chain_given[NUM_CHAINS];
   integer exp_chain_len[NUM_CHAINS];
@@ -303,6 +306,7 @@ module tb_alb_top;
         load_ckpt_sig[i] = 64'd0;
         exp_ckpt_valid[i] = 1'b0;
         exp_ckpt_sig[i] = 64'd0;
+        exp_ckpt_xbits[i] = 64'd0;
       end
       for (i = 0; i < NUM_CHAINS; i = i + 1) begin
         exp_chain_given[i] = 1'b0;
@@ -324,6 +328,7 @@ module tb_alb_top;
       exp_progress = -1;
       exp_final_valid = -1;
       exp_final_sig = 64'd0;
+      exp_final_xbits = 64'd0;
       exp_shift_pulses = -1;
       exp_capture_pulses = -1;
       exp_active = -1;
@@ -368,12 +373,14 @@ module tb_alb_top;
           mask_first[num_masks] = b;
           mask_last[num_masks] = c;
           num_masks = num_masks + 1;
-        end else if (key == "expect_ckpt" || key == "exp_ckpt") begin
+        end else if (key == "expect_ckpt" || key == "exp_ckpt" || key == "exp_ckpt_xbits") begin
           n = $sscanf(line, "%s %d %h", key, a, value);
           if (n != 3 || a < 0 || a >= CKPT_DEPTH) $fatal(1, "bad checkpoint line: %0s", line);
           if (key == "expect_ckpt") begin
             load_ckpt[a] = 1'b1;
             load_ckpt_sig[a] = value;
+          end else if (key == "exp_ckpt_xbits") begin
+            exp_ckpt_xbits[a] = value;
           end else begin
             exp_ckpt_valid[a] = 1'b1;
             exp_ckpt_sig[a]   = value;
@@ -394,12 +401,14 @@ module tb_alb_top;
           exp_chain_len[a]   = b;
           exp_chain_code[a]  = c;
         end else if (key == "seed" || key == "poly" || key == "expect_final" ||
-                     key == "exp_final_sig" || key == "expect2_final") begin
+                     key == "exp_final_sig" || key == "expect2_final" ||
+                     key == "exp_final_xbits") begin
           n = $sscanf(line, "%s %h", key, value);
           if (n != 2) $fatal(1, "bad line: %0s", line);
           if (key == "seed") cfg_seed = value;
           else if (key == "poly") cfg_poly = value;
           else if (key == "exp_final_sig") exp_final_sig = value;
+          else if (key == "exp_final_xbits") exp_final_xbits = value;
           else if (key == "expect2_final") expect2_final_sig = value;
           else begin
             load_final = 1'b1;
@@ -457,6 +466,16 @@ module tb_alb_top;
           exp_progress < 0 || exp_final_valid < 0 || exp_shift_pulses < 0 ||
           exp_capture_pulses < 0 || exp_active < 0)
         $fatal(1, "case file %0s lacks a config or expected field", path);
+      // Unknown MISR bits read X over TDO: X in the expected signatures, which are compared bit for
+      // bit, and allowed in the data field of DIAG reads (the echo and valid bits stay known).
+      diag_x_ok = 0;
+      for (b = 0; b < 64; b = b + 1) begin
+        if (exp_final_xbits[b]) exp_final_sig[b] = 1'bx;
+        for (i = 0; i < CKPT_DEPTH; i = i + 1) if (exp_ckpt_xbits[i][b]) exp_ckpt_sig[i][b] = 1'bx;
+      end
+      for (i = 0; i < CKPT_DEPTH; i = i + 1) if (exp_ckpt_xbits[i] != 0) diag_x_ok = 1;
+      if (exp_final_xbits != 0) diag_x_ok = 1;
+      if (diag_x_ok != 0) diag_x_ok = {MISR_W{1'b1}} << DIAG_DATA_LSB;
       if (case_cells < 0) case_cells = cfg_chain_len;
       if ($value$plusargs("chain_cells=%d", a)) case_cells = a;
       for (i = 0; i < NUM_CHAINS; i = i + 1) begin
@@ -999,6 +1018,7 @@ module tb_alb_top;
       select_ir(IR_DIAG);
       dr_in = 0;
       dr_in[DIAG_INDEX_LSB+:DIAG_IDX_W] = index;
+      jtag_tdo_x_ok = diag_x_ok;
       drv_dr_scan(DIAG_LEN);  // writes the index
       tries = 0;
       dr_out[DIAG_ECHO_LSB+:DIAG_IDX_W] = ~index;
@@ -1007,6 +1027,7 @@ module tb_alb_top;
         drv_dr_scan(DIAG_LEN);
         tries = tries + 1;
       end
+      jtag_tdo_x_ok = 0;
       data = dr_out[DIAG_DATA_LSB+:DIAG_DATA_W];
     end
   endtask

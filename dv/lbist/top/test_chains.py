@@ -153,7 +153,7 @@ def compact_four_state(cfg, unloads, unknown, klog, masks):
 
 
 def read_back(value, xbits, digits):
-    """A signature as the bench reads it: TDO is sampled into a two-state bit, so X reads 0."""
+    """The known bits of a signature, 0 where X; the X bits go to the bench on their own line."""
     return f"{value & ~xbits:0{digits}x}"
 
 
@@ -225,6 +225,8 @@ def case_lines(name, case, x_seed=1, four_state=False):
                                     checkpoints=[None if x else v for v, x in ckpts4])
             sig_lines.append(f"exp_final_sig {read_back(*final4, digits)}")
             sig_lines += [f"exp_ckpt {j} {read_back(*vx, digits)}" for j, vx in enumerate(ckpts4)]
+            sig_lines.append(f"exp_final_xbits {final4[1]:0{digits}x}")
+            sig_lines += [f"exp_ckpt_xbits {j} {x:0{digits}x}" for j, (_, x) in enumerate(ckpts4)]
         else:
             sigs = model.compact(cfg, unloads, klog, masks, x_chains or None)
             sig_lines.append(f"exp_final_sig {sigs.final:0{digits}x}")
