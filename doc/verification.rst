@@ -29,17 +29,20 @@ JTAG task library
 -----------------
 
 ``dv/common/jtag/alb_jtag_tasks.svh`` is included inside a bench module that declares
-``logic tck, tms, tdi, trst_n;`` and ``wire tdo;``. TDO is sampled at the rising edge.
+``logic tck, tms, tdi, trst_n;`` and ``wire tdo, tdo_en;``. TDO is sampled four-state at the
+rising edge; an X or Z while ``tdo_en`` is high stops the run (``$fatal``) unless the bench set
+that bit in ``jtag_tdo_x_ok``, where its model predicts X (the LBIST's unmasked X cases).
 
 =============================================== ===============================================
 task                                            does
 =============================================== ===============================================
 jtag_init()                                     pins idle: tck 0, tms 1, tdi 0, trst_n 1
 jtag_set_half_period(int ns)                    TCK half period (default 25 ns, 20 MHz)
-jtag_clock(bit tms, bit tdi, output bit tdo)    one TCK cycle
+jtag_clock(bit tms, bit tdi, output logic tdo)  one TCK cycle
 jtag_reset_tms()                                5 TCKs TMS high, then Run-Test/Idle
 jtag_reset_trst(int ns)                         TRST* low for ns, then Run-Test/Idle
-jtag_ir_scan(bit [4:0] ir, output bit [4:0] c)  Run-Test/Idle to Run-Test/Idle
+jtag_ir_scan(bit [4:0] ir,                      Run-Test/Idle to Run-Test/Idle
+output logic [4:0] c)
 jtag_dr_scan(int len, din, output dout)         ``logic [JTAG_MAX_DR-1:0]`` (256), RTI to RTI
 jtag_dr_scan_cut(len, din, output dout,         shift only ``nshift`` bits, then Exit1 and
 int nshift, bit update)                         Update-DR (``update``) or back to TLR by TMS
