@@ -27,6 +27,7 @@ module alb_diag_flush #(
 );
 
   `include "alb_lbist_defs.vh"
+  `include "alb_chain_index.vh"
 
   input wire clk;
   input wire rst_n;
@@ -334,16 +335,10 @@ module alb_diag_flush #(
   wire [CHAIN_IDX_W-1:0] lowest_chain;
   wire [ERR_W-1:0] lowest_code;
 
+  assign lowest_chain = onehot_chain_index(lowest_reg);
+
   genvar b;
   generate
-    for (b = 0; b < CHAIN_IDX_W; b = b + 1) begin : g_enc_chain
-      wire [NUM_CHAINS-1:0] has_bit;
-      for (c = 0; c < NUM_CHAINS; c = c + 1) begin : g_c
-        localparam [CHAIN_IDX_W-1:0] C_IDX = c;
-        assign has_bit[c] = C_IDX[b];
-      end
-      assign lowest_chain[b] = |(lowest_reg & has_bit);
-    end
     for (b = 0; b < ERR_W; b = b + 1) begin : g_enc_code
       wire [NUM_CHAINS-1:0] code_bit;
       for (c = 0; c < NUM_CHAINS; c = c + 1) begin : g_c

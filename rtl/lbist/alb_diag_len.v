@@ -25,6 +25,7 @@ module alb_diag_len #(
 );
 
   `include "alb_lbist_defs.vh"
+  `include "alb_chain_index.vh"
 
   input wire clk;
   input wire rst_n;
@@ -88,19 +89,8 @@ module alb_diag_len #(
   wire [ NUM_CHAINS-1:0] lowest_over;  // one-hot
   wire [CHAIN_IDX_W-1:0] lowest_chain;
 
-  assign lowest_over = over_vec & (~over_vec + CHAIN_ONE);
-
-  genvar b;
-  generate
-    for (b = 0; b < CHAIN_IDX_W; b = b + 1) begin : g_enc
-      wire [NUM_CHAINS-1:0] has_bit;
-      for (c = 0; c < NUM_CHAINS; c = c + 1) begin : g_c
-        localparam [CHAIN_IDX_W-1:0] C_IDX = c;
-        assign has_bit[c] = C_IDX[b];
-      end
-      assign lowest_chain[b] = |(lowest_over & has_bit);
-    end
-  endgenerate
+  assign lowest_over  = over_vec & (~over_vec + CHAIN_ONE);
+  assign lowest_chain = onehot_chain_index(lowest_over);
 
   reg len_over_reg;
   reg [CHAIN_IDX_W-1:0] len_over_chain_reg;
