@@ -52,7 +52,8 @@ bind alb_prpg alb_prpg_checker #(
     .lfsr(lfsr_reg)
 );
 
-bind alb_cmp alb_cmp_checker #(
+// alb_cmp's checker also reads the sequencer's run state, so it is bound where both are seen.
+bind alb_lbist alb_cmp_checker #(
     .NUM_CHAINS(NUM_CHAINS),
     .MAX_CHAIN_LEN(MAX_CHAIN_LEN),
     .PRPG_W(PRPG_W),
@@ -69,10 +70,13 @@ bind alb_cmp alb_cmp_checker #(
     .wr_mask(wr_mask),
     .wr_payload(wr_payload),
     .run_active(run_active),
+    .run_start(run_start),
+    .run_state(state),
     .mask_full_err(mask_full_err),
-    .mask_vec(mask_vec),
-    .mask_count(u_mask.count_reg),
-    .ckpt_compare(u_ckpt.ckpt_s2_cmp_reg)
+    .final_compared(final_compared),
+    .mask_vec(u_cmp.mask_vec),
+    .mask_count(u_cmp.u_mask.count_reg),
+    .ckpt_compare(u_cmp.u_ckpt.ckpt_s2_cmp_reg)
 );
 
 bind alb_lbist alb_cover #(

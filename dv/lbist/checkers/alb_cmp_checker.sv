@@ -1,6 +1,6 @@
-// Bound checker of alb_cmp: no unknown on an unmasked scan-out bit entering the MISR, one mask
-// entry per ADD strobe, MASK_FULL only for an ADD on a full table, and final_compared (the PASS
-// condition) set only by COMPARE's final compare and cleared only by RUN.
+// Bound checker of alb_cmp, bound in alb_lbist, which also has the run state: no unknown on an
+// unmasked scan-out bit entering the MISR, one mask entry per ADD strobe, MASK_FULL only for an
+// ADD on a full table, and final_compared (the PASS condition) set only in COMPARE, cleared by RUN.
 
 module alb_cmp_checker #(
     parameter integer NUM_CHAINS = 32,
@@ -19,7 +19,10 @@ module alb_cmp_checker #(
     wr_mask,
     wr_payload,
     run_active,
+    run_start,
+    run_state,
     mask_full_err,
+    final_compared,
     mask_vec,
     mask_count,
     ckpt_compare
@@ -36,7 +39,10 @@ module alb_cmp_checker #(
   input wire wr_mask;
   input wire [PAYLOAD_W-1:0] wr_payload;
   input wire run_active;
+  input wire run_start;
+  input wire [STATE_W-1:0] run_state;  // alb_seq's
   input wire mask_full_err;
+  input wire final_compared;
   // internal: mask vector of the current unload, mask table fill count, checkpoint compare stage
   input wire [NUM_CHAINS-1:0] mask_vec;
   input wire [COUNT_W-1:0] mask_count;
@@ -82,12 +88,6 @@ module alb_cmp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) mask_add && table_full |=> mask_full_err);
 
   // ---------------------------------------------------------------- verdict input
-  // Upward references: the bind's port list predates final_compared, and the run state lives in
-  // alb_seq, outside alb_cmp.
-  wire final_compared = alb_cmp.final_compared;
-  wire run_start = alb_cmp.run_start;
-  wire [STATE_W-1:0] run_state = alb_lbist.state;
-
   // A register: the edge that sets it is taken in COMPARE (a STOP on that edge shows ABORT in
   // the cycle it rises).
   a_final_compared_rises_in_compare :
