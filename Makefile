@@ -49,13 +49,13 @@ $(VENV)/.installed: dv/requirements.txt
 
 all: lint elab test
 
-# What CI runs (.ci/run): the quick checks, then the proofs, fault grading, coverage and mutants.
+# What CI runs (.ci/run): every check in one make run, so that independent targets overlap
+# (CHECK_JOBS at a time, each Verilator build compiling on CHECK_BUILD_JOBS); coverage is taken
+# from the test runs.
+CHECK_JOBS ?= $(JOBS)
+CHECK_BUILD_JOBS ?= 2
 check:
-	$(MAKE) -j4 lint elab test
-	$(MAKE) -j4 formal
-	$(MAKE) fault
-	$(MAKE) coverage
-	$(MAKE) mutants
+	$(MAKE) -j$(CHECK_JOBS) JOBS=$(CHECK_BUILD_JOBS) lint elab test formal fault coverage mutants
 
 include lbist.mk
 # The memory BIST's fragment, once it is in the tree.

@@ -1,6 +1,7 @@
-"""Coverage run for `make coverage`: runs the pytest suites on the coverage builds, one coverage
-file per simulation, merges them with verilator_coverage and checks rtl/ line and branch coverage
-and the cover points of the dv/*/checkers against their limits."""
+"""Coverage of `make test` for `make coverage`: `wrap` puts a wrapper in place of each instrumented
+bench binary so that every simulation of the test groups writes its own coverage file; `report`
+merges the files with verilator_coverage and checks rtl/ line and branch coverage and the cover
+points of the dv/*/checkers against their limits."""
 
 import argparse
 import datetime
@@ -8,6 +9,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -17,58 +19,31 @@ BRANCH_MIN = 90.0
 HEADER = "# SystemC::Coverage-3"
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 
+# ALB_COV_DIR is the test group's folder; without it (a bench run outside make test) the counts
+# are dropped.
 WRAPPER = """#!/bin/sh
-# Coverage run of {real}: one coverage file per simulation, listed for dv/cov/alb_cov.py.
-dat=$(mktemp "{dat_dir}/{tag}-XXXXXX.dat") || exit 1
-echo "$dat $PWD" >> "{dat_dir}/runs.txt"
+# Coverage run of {real}: one coverage file per simulation in $ALB_COV_DIR, listed in runs.txt.
+[ -n "$ALB_COV_DIR" ] || exec "{real}" "$@" +verilator+coverage+file+/dev/null
+dat=$(mktemp "$ALB_COV_DIR/{tag}-XXXXXX.dat") || exit 1
+echo "$dat $PWD" >> "$ALB_COV_DIR/runs.txt"
 exec "{real}" "$@" "+verilator+coverage+file+$dat"
 """
 
 
-def wrap(sim, dat_dir):
-    """Puts a wrapper in place of the bench binary (the tests call it by that path); a freshly
-    linked binary is moved aside first."""
+def wrap(sim):
+    """Moves a freshly linked bench binary to <sim>.bin and writes the wrapper at its path; both get
+    one time stamp, so make sees the bench and its wrapper up to date."""
     sim = Path(sim).resolve()
     real = sim.with_name(sim.name + ".bin")
     if sim.read_bytes()[:4] == b"\x7fELF":
         sim.replace(real)
     if not real.is_file():
         sys.exit(f"alb_cov: {real} missing; rebuild {sim}")
-    tag = sim.parent.name
-    sim.write_text(WRAPPER.format(real=real, dat_dir=dat_dir, tag=tag))
+    sim.write_text(WRAPPER.format(real=real, tag=sim.parent.name))
     sim.chmod(0o755)
-    built = real.stat()
-    os.utime(sim, ns=(built.st_atime_ns, built.st_mtime_ns))  # make still sees the build time
-    return tag
-
-
-def run_tests(build, pytest_args, jobs):
-    """The selected tests split round-robin over `jobs` pytest processes."""
-    env = dict(os.environ, ALB_BUILD=str(build))
-    collect = subprocess.run([sys.executable, "-m", "pytest", "--collect-only", "-q"] + pytest_args,
-                             cwd=REPO, env=env, capture_output=True, text=True)
-    ids = [ln for ln in collect.stdout.splitlines() if "::" in ln]
-    if collect.returncode != 0 or not ids:
-        print(collect.stdout[-3000:] + collect.stderr[-3000:])
-        return 1, 0
-    (build / "pytest").mkdir(exist_ok=True)
-    procs = []
-    for j in range(jobs):
-        part = ids[j::jobs]
-        if not part:
-            continue
-        log = open(build / f"pytest_{j}.log", "w")
-        cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-               f"--basetemp={build / 'pytest' / str(j)}"] + part
-        proc = subprocess.Popen(cmd, cwd=REPO, env=env, stdout=log, stderr=subprocess.STDOUT)
-        procs.append((proc, log, j))
-    rc = 0
-    for proc, log, j in procs:
-        rc |= proc.wait()
-        log.close()
-        tail = (build / f"pytest_{j}.log").read_text().splitlines()[-1:]
-        print(f"pytest part {j}: {tail[0] if tail else '(no output)'}")
-    return rc, len(ids)
+    now = time.time_ns()
+    for path in (real, sim):
+        os.utime(path, ns=(now, now))
 
 
 def read_points(path, problems):
@@ -117,33 +92,41 @@ def read_exclusions(path):
 
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--build", required=True, type=Path)
-    ap.add_argument("--sims", nargs="+", required=True)
-    ap.add_argument("--exclusions", required=True, type=Path)
-    ap.add_argument("--jobs", type=int, default=4)
-    ap.add_argument("pytest_args", nargs=argparse.REMAINDER)
+    sub = ap.add_subparsers(dest="command", required=True)
+    wrap_ap = sub.add_parser("wrap")
+    wrap_ap.add_argument("sims", nargs="+")
+    report_ap = sub.add_parser("report")
+    report_ap.add_argument("--build", required=True, type=Path)
+    report_ap.add_argument("--sims", nargs="+", required=True)
+    report_ap.add_argument("--groups", nargs="+", required=True)
+    report_ap.add_argument("--exclusions", required=True, type=Path)
     args = ap.parse_args()
-    build = args.build.resolve()
-    pytest_args = [a for a in args.pytest_args if a != "--"]
-    dat_dir = build / "dat"
-    dat_dir.mkdir(parents=True, exist_ok=True)
-    for old in dat_dir.iterdir():
-        old.unlink()
-    tags = [wrap(sim, dat_dir) for sim in args.sims]
+    if args.command == "wrap":
+        for sim in args.sims:
+            wrap(sim)
+        return 0
+    return report(args)
 
+
+def report(args):
+    build = args.build.resolve()
+    tags = [Path(sim).parent.name for sim in args.sims]
     started = datetime.datetime.now().astimezone()
     tree_files = [p for d in ("rtl", "dv") for p in (REPO / d).rglob("*")
                   if p.is_file() and "__pycache__" not in p.parts]
     newest = max(tree_files, key=lambda p: p.stat().st_mtime)
     tree_time = datetime.datetime.fromtimestamp(newest.stat().st_mtime).astimezone()
-    test_rc, n_tests = run_tests(build, pytest_args, args.jobs)
 
     problems = []
-    if test_rc:
-        problems.append(f"pytest failed (exit {test_rc}); logs in {build}/pytest_*.log")
-    runs_file = dat_dir / "runs.txt"
-    runs = [ln.split(" ", 1) for ln in runs_file.read_text().splitlines()] \
-        if runs_file.is_file() else []
+    runs = []
+    for group in args.groups:
+        group_dir = build / "dat" / group
+        if not group_dir.is_dir():
+            problems.append(f"test group {group} has not run (no {group_dir})")
+            continue
+        runs_file = group_dir / "runs.txt"
+        if runs_file.is_file():
+            runs += [ln.split(" ", 1) for ln in runs_file.read_text().splitlines()]
     for tag in tags:
         if not any(Path(r).name.startswith(tag + "-") for r, _ in runs):
             problems.append(f"no simulation of {tag} ran")
@@ -219,8 +202,8 @@ def main():
         return 100.0 * hit / total if total else 100.0
 
     out = [f"coverage of rtl/, measured {started:%Y-%m-%d %H:%M %Z} on the tree as of "
-           f"{tree_time:%Y-%m-%d %H:%M %Z} (newest {newest.relative_to(REPO)}); {n_tests} tests, "
-           f"{len(present)} simulations",
+           f"{tree_time:%Y-%m-%d %H:%M %Z} (newest {newest.relative_to(REPO)}); "
+           f"{len(present)} simulations of the test groups {' '.join(args.groups)}",
            f"{'file':24} {'lines':>16} {'branches':>16}"]
     total = [0, 0, 0, 0]
     for path in sorted(per_file):

@@ -122,24 +122,13 @@ def run(cmd, cwd, log, timeout, env=None):
             return None
 
 
-def sim_flags(dest, jobs, cxx_opt):
-    """The copy's own Makefile SIM_FLAGS (the same Verilator flags, so the same design), with the
-    C++ of the generated model compiled at cxx_opt: most of a bench build is gcc at -Os."""
-    flags = subprocess.run(
-        ["make", "-s", "--no-print-directory", f"JOBS={jobs}", "--eval",
-         "print-sim-flags: ; @echo $(SIM_FLAGS)", "print-sim-flags"],
-        cwd=dest, capture_output=True, text=True, check=True).stdout.strip()
-    if cxx_opt:
-        flags += "".join(f" -MAKEFLAGS {var}={cxx_opt}"
-                         for var in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"))
-    return flags
-
-
 def build(dest, benches, args, make_jobs):
-    """Builds the benches in dest/build; returns None or the error."""
-    flags = sim_flags(dest, make_jobs, args.cxx_opt)
+    """Builds the benches in dest/build by the copy's own make rules and SIM_FLAGS (the same
+    Verilator flags, so the same design), without coverage counters and with the generated C++ at
+    args.cxx_opt; returns None or the error."""
     code = run(["make", "--no-print-directory", "BUILD=build", f"VENV={args.venv}",
-                f"JOBS={make_jobs}", f"SIM_FLAGS={flags}"] + [f"build/{b}" for b in benches],
+                f"JOBS={make_jobs}", "COV_FLAGS=", f"LBIST_CXX_OPT={args.cxx_opt}",
+                f"LBIST_FAST_CXX_OPT={args.cxx_opt}"] + [f"build/{b}" for b in benches],
                dest, dest / "mutant.log", BUILD_TIMEOUT_S)
     if code != 0:
         return "build " + ("timed out" if code is None else "failed")
@@ -164,11 +153,13 @@ def test(dest, row, args, build_dir, log):
 
 
 def up_to_date(build_dir, bench, args):
-    """True if make finds build_dir's bench current with the tree (make -q)."""
+    """True if build_dir holds the bench and make brings it up to date with the tree: a no-op when
+    it is current (make -q would not do: Verilator leaves a bench untouched when no input of its
+    own changed, so the binary can stay older than the bench's make prerequisites)."""
     if not build_dir or not (build_dir / bench).is_file():
         return False
     return subprocess.run(
-        ["make", "-q", "--no-print-directory", f"BUILD={build_dir}", f"VENV={args.venv}",
+        ["make", "--no-print-directory", f"BUILD={build_dir}", f"VENV={args.venv}",
          str(build_dir / bench)], cwd=REPO, capture_output=True).returncode == 0
 
 
@@ -226,8 +217,7 @@ def main():
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--reuse", type=Path,
                         help="main build folder whose up-to-date benches the baseline runs")
-    parser.add_argument("--cxx-opt", default="-O0",
-                        help="gcc optimization of the bench's C++ ('' for Verilator's default)")
+    parser.add_argument("--cxx-opt", default="-O0", help="gcc optimization of the bench's C++")
     parser.add_argument("--pools", type=Path, help="write the draw's pools to this folder, exit")
     args = parser.parse_args()
     if args.pools:

@@ -17,6 +17,7 @@ CASES = sorted(CASE_DIR.glob("*.json"))
 VERDICTS = {"NONE": model.VERDICT_NONE, "PASS": model.VERDICT_PASS,
             "FAIL": model.VERDICT_FAIL, "ERROR": model.VERDICT_ERROR}
 ICARUS_TOPS = {"mcu": "rtl/lbist/alb_lbist_mcu.v", "pad": "rtl/lbist/alb_lbist_pad.v"}
+FIXTURE_SOURCES = [f"dv/lbist/fixture/alb_fx_{name}.v" for name in ("scan_cell", "mul", "top")]
 
 
 # ---------------------------------------------------------------- chain defects
@@ -294,7 +295,8 @@ def build_icarus(config):
     cmd = [iverilog, "-g2012", f"-DALB_CFG_{config.upper()}", "-Irtl/lbist", "-Idv/common/jtag",
            "-Idv/lbist/top", "-Idv/common/checkers", "-Idv/lbist/checkers",
            *icarus_sources("rtl/lbist/lbist.f"), ICARUS_TOPS[config], "dv/lbist/top/tb_alb_top.sv",
-           "dv/lbist/top/alb_tb_chain.sv", "dv/lbist/top/alb_tb_icg.sv", "-s", "tb_alb_top",
+           "dv/lbist/top/alb_tb_chain.sv", "dv/lbist/top/alb_tb_icg.sv", *FIXTURE_SOURCES,
+           "-s", "tb_alb_top",
            "-o", str(out)]
     run = subprocess.run(cmd, cwd=REPO, capture_output=True, text=True)
     assert run.returncode == 0, "iverilog failed:\n" + run.stdout + run.stderr

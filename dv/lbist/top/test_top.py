@@ -227,8 +227,7 @@ def random_cases():
 
 
 def binary_for(case):
-    suffix = "_fx" if case.get("fixture") else ""
-    return BUILD / f"top_{case['config']}{suffix}" / "Vtb_alb_top"
+    return BUILD / f"top_{case['config']}" / "Vtb_alb_top"
 
 
 def run_case(name, case, tmp_path):
@@ -236,10 +235,10 @@ def run_case(name, case, tmp_path):
     case_file.write_text("\n".join(expected_lines(name, case)) + "\n")
     binary = binary_for(case)
     assert binary.is_file(), f"simulator {binary} not built"
-    plusargs = []
+    plusargs = ["+fixture"] if case.get("fixture") else []  # the multiplier behind the chains
     if "stuck" in case:  # a chain-model cell stuck from the start
         chain, value, cell = case["stuck"]
-        plusargs = [f"+chain{chain}_stuck={value}", f"+chain{chain}_stuck_cell={cell}"]
+        plusargs += [f"+chain{chain}_stuck={value}", f"+chain{chain}_stuck_cell={cell}"]
     run = subprocess.run(
         [str(binary), f"+case={case_file}", "+verilator+rand+reset+2",
          f"+verilator+seed+{SIM_SEED}"] + plusargs,
