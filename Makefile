@@ -50,12 +50,12 @@ $(VENV)/.installed: dv/requirements.txt
 all: lint elab test
 
 # What CI runs (.ci/run): every check in one make run, so that independent targets overlap
-# (CHECK_JOBS at a time, each Verilator build compiling on CHECK_BUILD_JOBS); coverage is taken
-# from the test runs.
+# (CHECK_JOBS at a time, each Verilator build compiling on CHECK_BUILD_JOBS); the longest chains
+# (fault grading, mutants) are named first so they start first; coverage is taken from the tests.
 CHECK_JOBS ?= $(JOBS)
 CHECK_BUILD_JOBS ?= 2
 check:
-	$(MAKE) -j$(CHECK_JOBS) JOBS=$(CHECK_BUILD_JOBS) lint elab test formal fault coverage mutants
+	$(MAKE) -j$(CHECK_JOBS) JOBS=$(CHECK_BUILD_JOBS) lint elab fault mutants test coverage formal
 
 include lbist.mk
 # The memory BIST's fragment, once it is in the tree.

@@ -171,8 +171,8 @@ $(BUILD)/fixture_pad/alb_fx_netlist.v: $(FX_RTL) dv/lbist/fixture/netlist.ys $(V
 	touch $@
 
 define test_group
-test-lbist-$(1): $$(TEST_SIMS_$(1)) $$(addsuffix .bin,$$(filter $$(COV_SIMS),$$(TEST_SIMS_$(1)))) \
-		$$(FX_NETLISTS) $$(VENV)/.installed
+test-lbist-$(1): $$(FX_NETLISTS) $$(TEST_SIMS_$(1)) \
+		$$(addsuffix .bin,$$(filter $$(COV_SIMS),$$(TEST_SIMS_$(1)))) $$(VENV)/.installed
 	rm -rf $$(COV_DIR)/dat/$(1) && mkdir -p $$(COV_DIR)/dat/$(1) $$(BUILD)/pytest
 	ALB_BUILD=$$(abspath $$(BUILD)) ALB_COV_DIR=$$(abspath $$(COV_DIR))/dat/$(1) $$(PYTHON) -m pytest \
 	  -q -p no:cacheprovider --basetemp=$$(abspath $$(BUILD))/pytest/$(1) $$(TEST_ARGS_$(1))
@@ -185,12 +185,19 @@ test: test-lbist
 test-lbist: $(LBIST_TEST_TARGETS)
 
 # Fault grading of the mcu fixture (minutes): kyupy coverage after 4,096 patterns, and the
-# 200 sampled faults injected into the netlist under the RTL, against kyupy's verdicts.
+# 200 sampled faults injected into the netlist under the RTL, against kyupy's verdicts; the two
+# run side by side, the first needing only the netlist.
 fault: fault-lbist
-fault-lbist: $(VENV)/.installed $(BUILD)/inject_mcu/Vtb_alb_inject $(FX_NETLISTS)
+fault-lbist: fault-lbist-grading fault-lbist-injection
+.PHONY: fault-lbist-grading fault-lbist-injection
+fault-lbist-grading: $(FX_NETLISTS) $(VENV)/.installed
+fault-lbist-injection: $(FX_NETLISTS) $(BUILD)/inject_mcu/Vtb_alb_inject $(VENV)/.installed
+FAULT_TESTS_grading := dv/lbist/fault/test_fault_coverage.py
+FAULT_TESTS_injection := dv/lbist/fault/test_fault_injection.py
+fault-lbist-grading fault-lbist-injection: fault-lbist-%:
 	@mkdir -p $(BUILD)/pytest
 	ALB_BUILD=$(abspath $(BUILD)) $(PYTHON) -m pytest -q -p no:cacheprovider \
-	  --basetemp=$(abspath $(BUILD))/pytest/fault dv/lbist/fault
+	  --basetemp=$(abspath $(BUILD))/pytest/fault_$* $(FAULT_TESTS_$*)
 
 # ---------------------------------------------------------------- coverage
 # Line and branch coverage of rtl/ and the checkers' cover points, from what the test groups'
