@@ -12,7 +12,7 @@ import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
-COPIED = ("rtl", "dv", "sw", "scripts", "Makefile") + tuple(sorted(p.name for p in REPO.glob("*.mk")))
+COPIED = ("rtl", "dv", "sw", "scripts", "syn", "Makefile") + tuple(sorted(p.name for p in REPO.glob("*.mk")))
 BUILD_TIMEOUT_S = 1800
 TEST_TIMEOUT_S = 900
 COLUMNS = ("id", "class", "file", "old", "new", "bench", "test", "waiver")
