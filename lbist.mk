@@ -211,17 +211,15 @@ coverage-lbist: $(LBIST_TEST_TARGETS)
 # ---------------------------------------------------------------- mutants
 # The planted one-line faults of dv/mutants/mutants.tsv, each applied to a copy of the tree under
 # $(BUILD)/mutants/<id> and run against its test, MUTANT_JOBS at a time (doc/verification.rst).
-# Mutant benches are built without coverage counters, their C++ at MUTANT_CXX_OPT throughout; the
-# unmutated baseline reuses the benches of $(BUILD), so it waits for the ones the table names (and
-# for their wrappers).
+# Mutant benches are built without coverage and at -O0 throughout; the unmutated baseline reuses
+# the benches of $(BUILD), so it waits for the ones the table names (and for their wrappers).
 MUTANT_JOBS ?= 4
-MUTANT_CXX_OPT ?= -O0
 MUTANT_BENCHES := $(BUILD)/top_pad/Vtb_alb_top $(BUILD)/tap_pad/Vtb_alb_tap \
 	$(BUILD)/xing_pad/Vtb_alb_xing
 mutants: mutants-lbist
 mutants-lbist: $(VENV)/.installed $(MUTANT_BENCHES) $(addsuffix .bin,$(MUTANT_BENCHES))
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --venv $(abspath $(VENV)) \
-	  --jobs $(MUTANT_JOBS) --reuse $(abspath $(BUILD)) --cxx-opt="$(MUTANT_CXX_OPT)"
+	  --jobs $(MUTANT_JOBS) --reuse $(abspath $(BUILD))
 
 # The user's view: the Tcl layer from OpenOCD against the mcu top with the 16x16 fixture on a good
 # die, a stuck-at fault and a broken chain, as a transcript checked reply by reply against the model.
