@@ -245,6 +245,7 @@ models with the model's signature, and FAIL against a wrong one. The top bench c
 netlist (it probes internal scopes), so ``dv/lbist/netlist/tb_alb_netlist_x.sv`` has its own JTAG
 sequence.
 
-Last run, ``make pnr`` on this release's RTL: 10,523 cells, 117,170 um2, 49.2% utilisation,
-10,583 of 10,583 nets routed, 0 DRC; slow corner setup +0.557 ns, hold +1.137 ns; fast corner
-setup +2.393 ns, hold +0.064 ns; flow 29 min on 4 cores; both netlist checks pass.
+Last run, ``make pnr`` on this release's RTL (shared TAP core and crossing, hold uncertainty
+0.1 ns): 8,331 cells, 96,138 um2, 40.7% utilisation, 8,388 of 8,388 nets routed, 0 DRC, 7 hold
+buffers; slow corner setup +0.554 ns, hold +0.481 ns; fast corner setup +2.394 ns, hold +0.100 ns;
+flow 28.5 min on 4 cores; both netlist checks pass.
