@@ -68,14 +68,12 @@ Each domain's clock is gated by a latch-based ICG model (``dv/lbist/top/alb_tb_i
 Coverage
 --------
 
-``make coverage`` builds the tap and xing benches (mcu) and the mcu and pad tops with
-``--coverage-line --coverage-user`` into ``build/cov`` (``dv/cov/alb_cov.vlt`` keeps dv/ out of
-the code figures), runs their pytest suites in ``JOBS`` parts through ``dv/cov/alb_cov.py``, which
-gives every simulation its own coverage file, merges them with ``verilator_coverage``
-(``build/cov/merged.dat``, annotated sources in ``build/cov/annotate``) and writes the table per
-rtl/ file to ``build/cov/coverage.txt``. Left out for time: the pad unit benches, the fixture,
-one-chain and OpenOCD builds (about 3 minutes of build each on 4 cores) and the Icarus cases;
-none of them reads a DIAG item outside the three classes, the only points the others miss.
+The LBIST's test benches are built with ``--coverage-line --coverage-user``
+(``dv/cov/alb_cov.vlt`` keeps dv/ out of the code figures), so ``make test`` writes the coverage
+data of every Verilator run, unit benches, fixture, one-chain and OpenOCD runs included;
+``make coverage`` runs the tests first if needed, then ``dv/cov/alb_cov.py`` merges the files with
+``verilator_coverage`` and writes the table per rtl/ file to ``build/cov/coverage.txt``. Left
+out: the Icarus cases (no Verilator coverage).
 
 * Lines: every point Verilator 5.052 puts in rtl/ code, one per block: always body, if and else
   arm (an empty else too), elsif, case item, ?: arm inside an always block. Continuous
@@ -177,12 +175,12 @@ Mutants
 one-line RTL faults, each a deliberate test bug as old text, new text, the bench and the pytest
 node that must catch it. ``dv/mutants/run_mutants.py`` first runs every listed test on an
 unmutated copy (a test that fails there makes the run fail), 4 at a time, on the benches of
-``BUILD`` that ``make -q`` finds up to date and on benches built once in the copy for the rest;
-then, 4 at a time, copies rtl/, dv/, sw/, scripts/, the Makefile and its fragments (``*.mk``) to
+``BUILD``, which ``make`` brings up to date first;
+then, 4 at a time, copies rtl/, dv/, sw/, scripts/, syn/, the Makefile and its fragments (``*.mk``) to
 ``build/mutants/<id>``, replaces the old text (it must occur exactly once in its file), builds the
 one bench there and runs the test. Benches built by the runner take the Makefile's
-``SIM_FLAGS`` (the same Verilator options, so the same design) with the generated C++ compiled at
-``MUTANT_CXX_OPT`` (``-O0``) instead of Verilator's ``-Os``: a pad top bench at one job builds in
+``SIM_FLAGS`` (the same Verilator options, so the same design), without coverage counters, with
+the generated C++ compiled at ``-O0`` instead of Verilator's ``-Os``: a pad top bench at one job builds in
 66 s instead of 216 s (186 s at ``-O1``), and the tests it runs take seconds either way. A
 failing test (an assertion, a model mismatch, a bound checker or the bench's cycle watchdog) is a
 kill; a build error or a wall-clock timeout is an error. It exits non-zero on an error or on a
