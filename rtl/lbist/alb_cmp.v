@@ -23,6 +23,7 @@ module alb_cmp #(
     cfg_patterns,
     cfg_klog,
     run_start,
+    run_abort,
     misr_clear,
     misr_step,
     capture_start,
@@ -61,6 +62,7 @@ module alb_cmp #(
   input wire [PATTERN_W-1:0] cfg_patterns;
   input wire [KLOG_W-1:0] cfg_klog;
   input wire run_start;
+  input wire run_abort;  // STOP: compares not yet decided are dropped
   input wire misr_clear;
   input wire misr_step;
   input wire capture_start;
@@ -190,6 +192,7 @@ module alb_cmp #(
       .cfg_patterns(cfg_patterns),
       .cfg_klog(cfg_klog),
       .run_start(run_start),
+      .run_abort(run_abort),
       .unload_done(unload_done),
       .pat_idx(pat_idx),
       .compare_start(compare_start),

@@ -20,6 +20,7 @@ module alb_cmp_ckpt #(
     cfg_patterns,
     cfg_klog,
     run_start,
+    run_abort,
     unload_done,
     pat_idx,
     compare_start,
@@ -49,6 +50,7 @@ module alb_cmp_ckpt #(
   input wire [PATTERN_W-1:0] cfg_patterns;
   input wire [KLOG_W-1:0] cfg_klog;
   input wire run_start;
+  input wire run_abort;
   input wire unload_done;
   input wire [PATTERN_W-1:0] pat_idx;
   input wire compare_start;
@@ -249,7 +251,7 @@ module alb_cmp_ckpt #(
       fail_ckpt_next = {CKPT_IDX_W{1'b0}};
       win_first_next = {PATTERN_W{1'b0}};
       win_last_next = {PATTERN_W{1'b0}};
-    end else if (ckpt_s3_cmp_reg && !cmp_fail_reg) begin
+    end else if (ckpt_s3_cmp_reg && !cmp_fail_reg && !run_abort) begin
       // Positive test first: an unknown equality falls through to the mismatch.
       if (ckpt_equal_reg) begin
         last_match_valid_next = 1'b1;
@@ -260,7 +262,7 @@ module alb_cmp_ckpt #(
         win_first_next = window_start;
         win_last_next  = ckpt_last_pattern;
       end
-    end else if (final_decide_reg && final_exp_valid_reg && !cmp_fail_reg) begin
+    end else if (final_decide_reg && final_exp_valid_reg && !cmp_fail_reg && !run_abort) begin
       if (final_equal_reg) begin
         fail_final_next = 1'b0;
       end else begin
@@ -281,7 +283,7 @@ module alb_cmp_ckpt #(
     final_compared_next = final_compared_reg;
     if (run_start) begin
       final_compared_next = 1'b0;
-    end else if (final_decide_reg && final_exp_valid_reg) begin
+    end else if (final_decide_reg && final_exp_valid_reg && !run_abort) begin
       final_compared_next = 1'b1;
     end
   end
@@ -324,16 +326,17 @@ module alb_cmp_ckpt #(
       // run_start flushes a checkpoint still in flight from an aborted run
       ckpt_s1_go_reg <= ckpt_hit && !run_start;
       ckpt_s1_idx_reg <= ckpt_j[CKPT_IDX_W-1:0];
-      ckpt_s2_cmp_reg <= ckpt_s2_cmp_next && !run_start;
+      // a STOP drops the compares in flight: the report keeps those decided before it
+      ckpt_s2_cmp_reg <= ckpt_s2_cmp_next && !run_start && !run_abort;
       ckpt_s2_idx_reg <= ckpt_s1_idx_reg;
-      ckpt_s3_cmp_reg <= ckpt_s2_cmp_reg && !run_start;
+      ckpt_s3_cmp_reg <= ckpt_s2_cmp_reg && !run_start && !run_abort;
       ckpt_s3_idx_reg <= ckpt_s2_idx_reg;
       ckpt_equal_reg <= ckpt_equal_next;
       obs_valid_reg <= obs_valid_next;
       final_sig_reg <= final_sig_next;
       final_valid_reg <= final_valid_next;
       final_equal_reg <= final_equal_next;
-      final_decide_reg <= compare_start && !run_start;
+      final_decide_reg <= compare_start && !run_start && !run_abort;
       cmp_done_reg <= final_decide_reg;
       last_match_valid_reg <= last_match_valid_next;
       last_match_idx_reg <= last_match_idx_next;

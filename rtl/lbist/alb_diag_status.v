@@ -247,8 +247,8 @@ module alb_diag_status #(
       win_first_next = {PATTERN_W{1'b0}};
       win_last_next = {PATTERN_W{1'b0}};
     end
-    if (run_done) begin
-      if (err_code_next != ERR_NONE) begin
+    if (run_done || run_abort) begin
+      if (run_abort || err_code_next != ERR_NONE) begin  // ABORT returns to IDLE without DONE
         verdict_next = VERDICT_ERROR;
       end else if (cmp_fail) begin
         verdict_next = VERDICT_FAIL;
@@ -261,8 +261,6 @@ module alb_diag_status #(
       fail_ckpt_next  = fail_ckpt;
       win_first_next  = win_first;
       win_last_next   = win_last;
-    end else if (run_abort) begin
-      verdict_next = VERDICT_ERROR;  // ABORT returns to IDLE without DONE
     end
   end
 

@@ -343,6 +343,7 @@ module alb_lbist #(
       .cfg_patterns(cfg_patterns),
       .cfg_klog(cfg_klog),
       .run_start(run_start),
+      .run_abort(run_abort),
       .misr_clear(misr_clear),
       .misr_step(misr_step),
       .capture_start(capture_start),
