@@ -504,9 +504,18 @@ class OpStream:
     words: int  # N, the counter's span
     elements: list
     bgs: list
+    ends: list = field(default_factory=list)  # cycle after each element, backgrounds in turn
 
     def __len__(self):
         return len(self.cycle)
+
+    def before(self, limit):
+        """The ops issued before cycle `limit`, op issue stopping there (a STOP); the schedule's
+        element ends stay, so that progress can be counted against the limit."""
+        keep = self.cycle < limit
+        arrays = {name: getattr(self, name)[keep] for name in ("cycle", "write", "data", "count", "elem", "op", "bg")}
+        return OpStream(pauses=[p for p in self.pauses if p[0] < limit], issue_cycles=min(limit, self.issue_cycles),
+                        words=self.words, elements=self.elements, bgs=self.bgs, ends=self.ends, **arrays)
 
     def expand(self, limit=1 << 22):
         """Per issue cycle: valid (False for pause cycles) and the op fields (0 when idle)."""
@@ -538,6 +547,7 @@ def op_stream(cfg_name, rc):
     bgs = backgrounds(cfg_name, rc)
     parts = {name: [] for name in ("cycle", "write", "data", "count", "elem", "op", "bg")}
     pauses = []
+    ends = []
     cycle = 0
     up = np.arange(n_words, dtype=np.int64)
     for code in bgs:
@@ -545,6 +555,7 @@ def op_stream(cfg_name, rc):
             if el.pause:
                 pauses.append((cycle, 1 << el.p, index, code))
                 cycle += 1 << el.p
+                ends.append(cycle)
                 continue
             nops = len(el.ops)
             counts = up[::-1] if el.down else up
@@ -557,11 +568,13 @@ def op_stream(cfg_name, rc):
             parts["elem"].append(np.full(total, index, dtype=np.int64))
             parts["bg"].append(np.full(total, code, dtype=np.int64))
             cycle += total
+            ends.append(cycle)
     empty = dict(cycle=np.int64, write=bool, data=np.uint8, count=np.int64, elem=np.int64, op=np.int64,
                  bg=np.int64)
     arrays = {name: np.concatenate(chunks) if chunks else np.zeros(0, dtype=empty[name])
               for name, chunks in parts.items()}
-    return OpStream(pauses=pauses, issue_cycles=cycle, words=n_words, elements=elements, bgs=bgs, **arrays)
+    return OpStream(pauses=pauses, issue_cycles=cycle, words=n_words, elements=elements, bgs=bgs, ends=ends,
+                    **arrays)
 
 
 def map_count(geom, count, row_fast):
@@ -1153,10 +1166,12 @@ def _saturate(n):
 
 
 def run_test(cfg_name, run_config, inits=None, faults=None, sense_latches=None, repairs=None, access=0,
-             exact=False):
+             exact=False, issue_limit=None):
     """Expected result of one run: inits and faults per SRAM (None: zeros, none), sense latches
     from the run before (None: 0), repair registers as held (None: none applied), the access
-    flags CHECK sees."""
+    flags CHECK sees. issue_limit: a STOP ends op issue at that issue cycle; the result is ERROR
+    ABORTED with the fails of the ops issued before it, every record drained, as held when the
+    STOP comes long enough after the last of them (the caller keeps it clear of fails)."""
     c = CONFIGS[cfg_name]
     nm, geoms = c["num_mems"], c["geoms"]
     inits = list(inits) if inits is not None else [None] * nm
@@ -1179,6 +1194,8 @@ def run_test(cfg_name, run_config, inits=None, faults=None, sense_latches=None, 
     if error:
         return result
     stream = op_stream(cfg_name, run_config)
+    if issue_limit is not None:
+        stream = stream.before(issue_limit)
     fails = [[] for _ in range(nm)]
     records = {}
     end_edge = 0
@@ -1207,6 +1224,10 @@ def run_test(cfg_name, run_config, inits=None, faults=None, sense_latches=None, 
     result.log_ovf = bool(result.log_discards or any(result.fifo_drops))
     result.verdict = VERDICT_FAIL if any(result.failed) else VERDICT_PASS
     result.progress = (len(stream.elements) * len(stream.bgs)) & ((1 << PROGRESS_W) - 1)
+    if issue_limit is not None:
+        result.error = ERR_ABORTED
+        result.verdict = VERDICT_ERROR
+        result.progress = sum(end <= issue_limit for end in stream.ends) & ((1 << PROGRESS_W) - 1)
     result.issue_cycles = stream.issue_cycles
     result.sense_latches = [s.latch for s in srams]
     result.end_edge = end_edge

@@ -760,6 +760,39 @@ def test_pass_run_summary():
     assert result.sense_latches[3] == m.data_word(m.MCU_GEOMS[3], m.BG_CHECKER, 255, 0)
 
 
+def test_stopped_run_keeps_the_fails_issued_before_the_stop():
+    # March C- on pad, a cell stuck at 1 at address 13 (row 3, column 1, IO 1): its r0 reads fail
+    # in elements 1, 3 and 5; a STOP in element 2 (cycles 3N..5N) keeps element 1's fail alone
+    n = PAD.words
+    rc = m.RunConfig(m.ALGO_MARCH_C_MINUS, 1)
+    faults = [[m.Fault("SA", 3, 5, value=1)]]
+    full = m.run_test("pad", rc, faults=faults)
+    assert full.counts[0][m.PASS_TEST] == 3 and [e["elem"] for e in full.log] == [1, 3, 5]
+    stopped = m.run_test("pad", rc, faults=faults, issue_limit=4 * n)
+    assert (stopped.error, stopped.verdict, stopped.issue_cycles) == (m.ERR_ABORTED, m.VERDICT_ERROR, 4 * n)
+    assert stopped.counts[0] == [1, 0] and stopped.total == 1 and stopped.failed == [True]
+    assert stopped.log == [{"mem": 0, "pass": 0, "addr": 13, "vec": 0b10, "elem": 1, "op": 0, "bg": 0, "seq": 0}]
+    assert stopped.first == full.first and (stopped.log_level, stopped.log_ovf) == (1, False)
+    assert stopped.progress == 2  # w0 and (r0,w1) done, (r1,w0) under way
+    # the op at the limit is not issued, the one before it is: r0 of address 13 at N + 26
+    assert m.run_test("pad", rc, faults=faults, issue_limit=n + 26).total == 0
+    assert m.run_test("pad", rc, faults=faults, issue_limit=n + 27).total == 1
+    # a limit at the end of issue keeps every fail
+    whole = m.run_test("pad", rc, faults=faults, issue_limit=full.issue_cycles)
+    assert (whole.counts, whole.log, whole.first, whole.progress) == (full.counts, full.log, full.first, 6)
+
+
+def test_stream_before_a_limit():
+    rc = m.RunConfig(m.ALGO_RETENTION, 1, pause=3)
+    stream = m.op_stream("pad", rc)
+    n = PAD.words
+    assert stream.ends == [n, n + 8, 3 * n + 8, 3 * n + 16, 4 * n + 16]
+    cut = stream.before(n + 5)
+    assert len(cut) == n and (cut.cycle == np.arange(n)).all() and cut.issue_cycles == n + 5
+    assert cut.pauses == [(n, 8, 1, 0)] and cut.ends == stream.ends
+    assert m.run_test("pad", rc, issue_limit=n + 8).progress == 2
+
+
 # ---------------------------------------------------------------- register layouts (specification, "JTAG registers")
 
 
