@@ -177,6 +177,8 @@ module tb_alb_mbist_top;
   integer state_entry[16];  // last entry and exit edge of each state code
   integer state_exit[16];
   integer rst_low_edges = 0;  // edges that sampled rst_n low, in a row
+  integer rst_last_width = 0;  // of the last reset pulse, taken at the edge that sampled it high
+  logic rst_release_edge = 1'b0;  // this edge sampled rst_n high after a pulse
 
   function automatic logic run_state(input integer state);
     return state >= ST_CHECK && state <= ST_VERIFY;
@@ -200,6 +202,8 @@ module tb_alb_mbist_top;
     max_cycles = 0;
     state_prev = ST_IDLE;
     rst_low_edges = 0;
+    rst_last_width = 0;
+    rst_release_edge = 1'b0;
     monitor_reset;
   end
 
@@ -207,6 +211,8 @@ module tb_alb_mbist_top;
     clk_cycles = clk_cycles + 1;
     if (max_cycles > 0 && clk_cycles > max_cycles)
       $fatal(1, "watchdog: %0d clk cycles", clk_cycles);
+    rst_release_edge = rst_n && (rst_low_edges > 0);
+    if (rst_release_edge) rst_last_width = rst_low_edges;
     rst_low_edges = rst_n ? 0 : rst_low_edges + 1;
 
     if (ctl_pending) begin
@@ -249,13 +255,16 @@ module tb_alb_mbist_top;
   end
 
   // One cycle after rst_n is sampled low the controller is in IDLE and every collar out of test
-  // mode (specification, "Clocks and resets"); the SRAM sides check the mux from then on.
+  // mode (specification, "Clocks and resets"); the SRAM sides check the mux from then on. That
+  // cycle ends at the second edge of a longer pulse, or at the release edge of a one-cycle one.
   always @(negedge clk) begin
-    if (checks_on && rst_low_edges >= 2 && (mbist_active || probe_state != ST_IDLE))
+    if (checks_on && (rst_low_edges >= 2 || rst_release_edge) &&
+        (mbist_active || probe_state != ST_IDLE))
       $fatal(
           1,
-          "%0d cycles into rst_n: mbist_active %b, state %0d",
+          "%0d cycles into rst_n (released %b): mbist_active %b, state %0d",
           rst_low_edges,
+          rst_release_edge,
           mbist_active,
           probe_state
       );
@@ -466,6 +475,11 @@ module tb_alb_mbist_top;
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    // after the release edge: the pulse's width in edges, mbist_active and the state
+    @(posedge clk);
+    @(negedge clk);
+    $display("RELEASE edges=%0d active=%0b idle=%0b", rst_last_width, mbist_active,
+             probe_state == ST_IDLE);
   endtask
 
   // ---------------------------------------------------------------- aimed CONTROL updates

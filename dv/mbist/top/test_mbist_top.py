@@ -334,7 +334,7 @@ class Readings:
                 self.held[(words[1], int(words[2]))] = tuple(int(w) for w in words[3:6])
             elif words[0] == "PINS":
                 self.pins[(words[1], int(words[2]))] = tuple(int(w, 16) for w in words[3:7])
-            elif words[0] in ("STOP", "RESET", "POLL"):
+            elif words[0] in ("STOP", "RESET", "RELEASE", "POLL"):
                 self.events.append((words[0], dict(w.split("=") for w in words[1:] if "=" in w)))
 
     def __getitem__(self, tag):
@@ -482,15 +482,27 @@ def scenario_stop_idle_done(bench, case):
 
 
 def scenario_reset(bench, case):
-    """rst_n in a state of a run: outputs quiet a cycle later (the bench checks), STATUS and DIAG
-    at their reset values, CONFIG 0 (RUN gives NO_MEMS), then a run as the model says."""
+    """rst_n low for reset_cycles edges in a state of a run (one is legal): the pulse as driven,
+    outputs quiet a cycle after the first low edge (the bench checks, and reports mbist_active
+    and the state after the release edge), STATUS and DIAG at their reset values, CONFIG 0 (RUN
+    gives NO_MEMS), then a run as the model says."""
     rc = run_config(bench.cfg, case["run"])
     bench.config(rc)
     bench.cmd("sram_load")
     tag = bench.tag("run")
     bench.cmd("run", tag)
-    bench.cmd("rst_in", ST[case["reset_state"]], case.get("reset_delay", 1), case.get("reset_cycles", 3),
+    cycles = case.get("reset_cycles", 3)
+    bench.cmd("rst_in", ST[case["reset_state"]], case.get("reset_delay", 1), cycles,
               issue_budget(bench.cfg, rc))
+
+    def released(readings):
+        events = [e for kind, e in readings.events if kind == "RELEASE"]
+        want = dict(edges=str(cycles), active="0", idle="1")
+        if len(events) != 1 or any(events[0].get(key) != value for key, value in want.items()):
+            return [f"rst_n pulse and the pins a cycle after it: {events}, expected {want}"]
+        return []
+
+    bench.check("rst_n pulse", released)
     bench.run_count = 0
     bench.cmd("wait", 20)
     bench.status(bench.reset_status(), "STATUS after rst_n")
