@@ -1,6 +1,6 @@
 // One SRAM of the MBIST top bench: its SRAM model on the collar's m_ ports, system traffic on the
-// s_ ports (random while mbist_active is low, a held request while it is high) and the pin checks
-// of the functional path.
+// s_ ports (random while mbist_active is low, a held request while it is high), the pin checks
+// of the functional path and the idle gaps between test ops.
 `timescale 1ns / 1ps
 
 module alb_tb_mbist_mem #(
@@ -83,6 +83,16 @@ module alb_tb_mbist_mem #(
   integer test_mode_cycles;  // cycles m_ differed from s_ (the collar in test mode)
   logic reached_at_edge = 1'b0;
 
+  // Idle cycles between test ops at the m_ pins, in the last test-mode span (mbist_active high
+  // with this SRAM enabled): each gap as the ops before it and its idle cycles.
+  localparam integer GAPS_MAX = 1024;
+  logic active_seen = 1'b0;
+  integer span_ops;  // test ops of the span so far
+  integer span_idle;  // idle cycles since the last of them
+  integer gap_count;
+  integer gap_ops[GAPS_MAX];
+  integer gap_idle[GAPS_MAX];
+
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     logic [31:0] bits;
@@ -123,6 +133,10 @@ module alb_tb_mbist_mem #(
     held_reached = 0;
     test_mode_cycles = 0;
     reached_at_edge = 1'b0;
+    active_seen = 1'b0;
+    span_ops = 0;
+    span_idle = 0;
+    gap_count = 0;
     new_poison;
   end
 
@@ -187,9 +201,36 @@ module alb_tb_mbist_mem #(
             reached_at_edge = 1'b1;
           end
         end
+        // a test op: an access that is not the system's (the held one reaches it only as the
+        // span ends)
+        if (!active_seen) begin
+          span_ops  = 0;
+          span_idle = 0;
+          gap_count = 0;
+        end
+        if (m_ce === 1'b1 && !same) begin
+          if (span_ops > 0 && span_idle > 0) begin
+            if (gap_count < GAPS_MAX) begin
+              gap_ops[gap_count]  = span_ops;
+              gap_idle[gap_count] = span_idle;
+            end
+            gap_count = gap_count + 1;
+          end
+          span_ops  = span_ops + 1;
+          span_idle = 0;
+        end else if (span_ops > 0) begin
+          span_idle = span_idle + 1;
+        end
       end
+      active_seen = mbist_active && run_enabled;
     end
   end
+
+  task automatic print_gaps(input [8*32-1:0] tag);
+    $display("SPAN %0s %0d ops=%0d gaps=%0d", tag, INDEX, span_ops, gap_count);
+    for (int i = 0; i < gap_count && i < GAPS_MAX; i++)
+      $display("GAP %0s %0d %0d %0d", tag, INDEX, gap_ops[i], gap_idle[i]);
+  endtask
 
   // A held request the SRAM took at an edge: only the edge at which mbist_active falls may, the
   // collar being out of test mode one cycle before it (specification, "Run sequence").

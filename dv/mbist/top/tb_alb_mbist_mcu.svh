@@ -323,3 +323,11 @@
     $display("HELD %0s 3 %0d %0d %0d", tag, u_mem3.held_cycles, u_mem3.held_reached,
              u_mem3.test_mode_cycles);
   endtask
+
+  // Test ops and the idle gaps between them at every SRAM's pins, in its last test-mode span.
+  task automatic print_gaps(input [8*32-1:0] tag);
+    u_mem0.print_gaps(tag);
+    u_mem1.print_gaps(tag);
+    u_mem2.print_gaps(tag);
+    u_mem3.print_gaps(tag);
+  endtask

@@ -755,6 +755,9 @@ module tb_alb_mbist_top;
       end else if (cmd == "cycle") begin
         if ($sscanf(line, "%s %s", cmd, tag) != 2) $fatal(1, "line %0d: bad cycle", line_no);
         $display("CYCLE %0s %0d", tag, clk_cycles);
+      end else if (cmd == "gaps") begin
+        if ($sscanf(line, "%s %s", cmd, tag) != 2) $fatal(1, "line %0d: bad gaps", line_no);
+        print_gaps(tag);
       end else if (cmd == "held_report") begin
         if ($sscanf(line, "%s %s", cmd, tag) != 2) $fatal(1, "line %0d: bad held_report", line_no);
         print_held(tag);

@@ -245,9 +245,10 @@ class Bench:
 
     # ---------------------------------------------------------------- a whole run
     def run(self, rc, reload=None, target=None, config=True, items=True, log_reads=None,
-            run_capture=None):
+            run_capture=None, gaps=False):
         """CONFIG, RUN, poll until DONE, STATUS and DIAG against the model. reload: the SRAM
-        models take their files again first (faults or content matter)."""
+        models take their files again first (faults or content matter). gaps: the test ops and
+        the idle cycles between them at every enabled SRAM's pins, against the algorithm."""
         if config:
             self.config(rc)
         if reload is None:
@@ -268,10 +269,20 @@ class Bench:
             self.cmd("target", target, TARGET_LIMITS[target])
         self.status()  # the progress count may still be on its way
         self.status(self.done_status(result), "STATUS after the run")
+        if gaps:
+            self.expect_gaps(rc)
         if items:
             self.expect_items(result, log_reads)
         self.last = result
         return result
+
+    def expect_gaps(self, rc):
+        tag = self.tag("gaps")
+        self.cmd("gaps", tag)
+        for k in model.enabled(self.cfg, rc):
+            ops, gaps = pin_gaps(self.cfg, rc, k)
+            self.check(f"SRAM {k} test ops and gaps at the pins ({tag})",
+                       lambda r, k=k, ops=ops, gaps=gaps: gap_problems(r, tag, k, ops, gaps))
 
     # ---------------------------------------------------------------- simulation
     def simulate(self, seed=1, four_state=False):
@@ -319,6 +330,8 @@ class Readings:
         self.targets = []
         self.held = {}
         self.pins = {}
+        self.spans = {}
+        self.gaps = {}
         self.events = []
         for line in text.splitlines():
             words = line.split()
@@ -334,6 +347,12 @@ class Readings:
                 self.held[(words[1], int(words[2]))] = tuple(int(w) for w in words[3:6])
             elif words[0] == "PINS":
                 self.pins[(words[1], int(words[2]))] = tuple(int(w, 16) for w in words[3:7])
+            elif words[0] == "SPAN":
+                fields = dict(w.split("=") for w in words[3:])
+                self.spans[(words[1], int(words[2]))] = (int(fields["ops"]), int(fields["gaps"]))
+                self.gaps[(words[1], int(words[2]))] = []
+            elif words[0] == "GAP":
+                self.gaps[(words[1], int(words[2]))].append((int(words[3]), int(words[4])))
             elif words[0] in ("STOP", "RESET", "RELEASE", "POLL"):
                 self.events.append((words[0], dict(w.split("=") for w in words[1:] if "=" in w)))
 
@@ -346,6 +365,44 @@ def progress_problems(readings, n):
     polls = [e for kind, e in readings.events if kind == "POLL"]
     values = int(polls[n - 1]["progress_values"])
     return [] if values >= 3 else [f"{values} distinct progress readings during the run"]
+
+
+def pin_gaps(cfg_name, rc, k):
+    """Test ops of a run at SRAM k's pins and the idle gaps between them, as (ops before the
+    gap, idle cycles), from the algorithm as specified ("Op issue"): per background, each
+    element walks the counts 0..N-1 (down: N-1..0), N the largest enabled SRAM's word count, one
+    op a cycle; counts at or past SRAM k's size leave its pins idle; a pause is 2^p idle cycles."""
+    geoms = model.CONFIGS[cfg_name]["geoms"]
+    span = max(geoms[j].words for j in model.enabled(cfg_name, rc))
+    words = geoms[k].words
+    segments = []  # (ops, idle cycles) in issue order
+    for _ in model.backgrounds(cfg_name, rc):
+        for el in model.run_elements(cfg_name, rc):
+            if el.pause:
+                segments.append((0, 1 << el.p))
+                continue
+            performed, skipped = (words * len(el.ops), 0), (0, (span - words) * len(el.ops))
+            segments += [skipped, performed] if el.down else [performed, skipped]
+    ops, idle, gaps = 0, 0, []
+    for busy, quiet in segments:
+        if busy:
+            if ops and idle:
+                gaps.append((ops, idle))
+            ops, idle = ops + busy, 0
+        idle += quiet
+    return ops, gaps
+
+
+def gap_problems(readings, tag, k, ops, gaps):
+    got_ops, got_count = readings.spans[(tag, k)]
+    got = readings.gaps[(tag, k)]
+    problems = []
+    if got_ops != ops:
+        problems.append(f"{got_ops} test ops at the pins, expected {ops}")
+    if got_count != len(gaps) or got != gaps:
+        problems.append(f"gaps (ops before, idle cycles) {got[:8]} ({got_count}), expected {gaps[:8]} "
+                        f"({len(gaps)})")
+    return problems
 
 
 def compare(expected, got, where):
@@ -368,7 +425,8 @@ def scenario_runs(bench, case):
         rc = run_config(bench.cfg, spec)
         if "held" in spec:
             bench.cmd("held", spec["held"])
-        bench.run(rc, target=spec.get("target"), config=spec.get("config", True))
+        bench.run(rc, target=spec.get("target"), config=spec.get("config", True),
+                  gaps=spec.get("pin_gaps", False))
         if spec.get("held_report"):
             tag = bench.tag("held")
             bench.cmd("held_report", tag)
