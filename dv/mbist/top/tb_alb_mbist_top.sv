@@ -524,9 +524,10 @@ module tb_alb_mbist_top;
   endtask
 
   // stop_in: a reference run measures when `state` comes after the RUN strobe and how long it
-  // lasts; a second run gets a STOP aimed at the middle of that visit. Prints where it landed,
-  // or that no release can reach it (the visit ends before the earliest STOP over the pins).
-  task automatic stop_in(input integer state, input integer budget);
+  // lasts; a second run gets a STOP aimed at `at` cycles into that visit (the middle if `at` is
+  // negative). Prints where it landed, or that no release can reach it (the visit ends before
+  // the earliest STOP over the pins).
+  task automatic stop_in(input integer state, input integer budget, input integer at);
     integer release_cycle;
     integer fire_latency;
     integer offset;
@@ -551,7 +552,7 @@ module tb_alb_mbist_top;
     control_release(release_cycle);
     wait_probe_run(STROBE_TIMEOUT);
     fire_latency = run_strobe_cycle - release_cycle;
-    target_cycle = run_strobe_cycle + offset + len / 2;
+    target_cycle = run_strobe_cycle + offset + ((at < 0) ? len / 2 : at);
     control_park(1 << CTL_STOP_BIT);
     earliest = clk_cycles + 1 + fire_latency - run_strobe_cycle;
     if (clk_cycles + 1 + fire_latency > target_cycle) begin
@@ -569,8 +570,10 @@ module tb_alb_mbist_top;
       if (clk_cycles - stop_cycle > 4 * ABORT_CYCLES_MAX) $fatal(1, "no IDLE after the STOP");
     end
     wait_cycles(2);
-    $display("STOP state=%0d landed=%0d offset=%0d len=%0d earliest=%0d idle=%0d release=%0d",
-             state, stop_state_seen, offset, len, earliest, idle_after_stop, release_after_stop);
+    $display(
+        "STOP state=%0d landed=%0d offset=%0d len=%0d earliest=%0d idle=%0d release=%0d at=%0d",
+        state, stop_state_seen, offset, len, earliest, idle_after_stop, release_after_stop,
+        stop_cycle - state_entry[state]);
     if (stop_cycle >= 0)
       $display("TARGET abort_to_idle measured=%0d limit=%0d", idle_after_stop, ABORT_CYCLES_MAX);
     jitter_hold = 1'b0;
@@ -734,8 +737,10 @@ module tb_alb_mbist_top;
           $fatal(1, "line %0d: bad rst_in", line_no);
         reset_in(a, b, c, n);
       end else if (cmd == "stop_in") begin
-        if ($sscanf(line, "%s %d %d", cmd, a, b) != 3) $fatal(1, "line %0d: bad stop_in", line_no);
-        stop_in(a, b);
+        // state, budget, and the STOP's cycle into the state's visit (-1: the middle)
+        if ($sscanf(line, "%s %d %d %d", cmd, a, b, c) != 4 || c < -1)
+          $fatal(1, "line %0d: bad stop_in", line_no);
+        stop_in(a, b, c);
       end else if (cmd == "trst_shift") begin
         // a DR scan of a register cut by TRST* after nshift bits in Shift-DR
         if ($sscanf(line, "%s %s %d %h", cmd, name, a, value) != 4 || reg_ir(name) < 0)

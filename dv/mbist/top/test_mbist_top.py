@@ -33,6 +33,11 @@ DIAG_CLASS_LOG, DIAG_CLASS_COUNT = model.DIAG_CLASS_LOG, model.DIAG_CLASS_COUNT
 DIAG_CLASS_FIRST, DIAG_CLASS_SOLUTION = model.DIAG_CLASS_FIRST, model.DIAG_CLASS_SOLUTION
 DIAG_UNDEFINED = model.diag_index(7, 0)  # class 7 holds no item
 IR_CAPTURE = 0b00001  # the IR capture of the TAP core (specification, "JTAG registers")
+# Issue cycles on each side of an aimed STOP in which no op may fail, so that what the log,
+# counts and first fails hold at the STOP is known: more than the landing spread, the deepest
+# pipeline and the drain of every full FIFO.
+STOP_CLEAR = 256
+STOP_AIM_SLACK = 8  # cycles an aimed STOP may land from its aim
 
 targets = []  # (case, name, measured, limit) of every bench run
 
@@ -474,16 +479,53 @@ def scenario_access(bench, case):
     bench.run(rc)
 
 
+def stop_issue_cycle(cfg_name, rc, stop_at):
+    """Issue cycle of a STOP aimed at a fraction of one element of one background."""
+    stream = model.op_stream(cfg_name, rc)
+    index = stop_at.get("bg", 0) * len(stream.elements) + stop_at["element"]
+    start = stream.ends[index - 1] if index else 0
+    return start + int((stream.ends[index] - start) * stop_at.get("fraction", 0.5))
+
+
+def kept_items(result):
+    return dict(counts=result.counts, first=result.first, log=result.log, total=result.total,
+                log_level=result.log_level, log_ovf=result.log_ovf)
+
+
+def stopped_result(bench, rc, reload, at):
+    """What the log, counts and first fails hold after a STOP at issue cycle `at` (None: anywhere
+    in the run) of the run after a reference run, from the model: the same at `at` -/+
+    STOP_CLEAR, or the case's STOP point is not clear of fails and nothing can be expected."""
+    reference = bench.expected(rc, reload)
+    inits = [sram.rows() for sram in reference.srams]
+
+    def at_limit(limit):
+        return model.run_test(bench.cfg, rc, inits, bench.faults, reference.sense_latches,
+                              repairs=bench.repairs, access=bench.access, issue_limit=limit)
+
+    if at is None:
+        low, high = 0, reference.issue_cycles
+    else:
+        low, high = max(0, at - STOP_CLEAR), min(at + STOP_CLEAR, reference.issue_cycles)
+    early, late = at_limit(low), at_limit(high)
+    assert kept_items(early) == kept_items(late), \
+        f"{bench.name}: ops fail between issue cycles {low} and {high}, around the STOP"
+    return late
+
+
 def scenario_stop(bench, case):
-    """STOP aimed at a state of a second run (a reference run measures it first); then IDLE with
-    ERROR ABORTED within the bound, and a following run as the model says."""
+    """STOP aimed at a state of a second run (a reference run measures it first), or at an issue
+    cycle in it; then IDLE with ERROR ABORTED within the bound, the log, fail counts and first
+    fails as the model holds them for the ops issued before the STOP, and a following run as the
+    model says."""
     rc = run_config(bench.cfg, case["run"])
     state = ST[case["stop_state"]]
     bench.config(rc)
     reload = bool(any(bench.faults))
     if reload:
         bench.cmd("sram_load")
-    bench.cmd("stop_in", state, issue_budget(bench.cfg, rc))
+    at = stop_issue_cycle(bench.cfg, rc, case["stop_at"]) if "stop_at" in case else None
+    bench.cmd("stop_in", state, issue_budget(bench.cfg, rc), -1 if at is None else at)
     bench.run_count += 2  # the reference run and the stopped one
     expect = case.get("reachable", True)
 
@@ -495,6 +537,8 @@ def scenario_stop(bench, case):
         if expect:
             if event["landed"] != state:
                 return [f"STOP landed in state {event['landed']}, aimed at {state}: {event}"]
+            if at is not None and abs(event["at"] - at) > STOP_AIM_SLACK:
+                return [f"STOP landed {event['at']} cycles into state {state}, aimed at {at}: {event}"]
             # ABORT: a second STOP comes no sooner after the first than a STOP after RUN, and the
             # abort has reached IDLE long before, so STOP in ABORT is not reachable over the pins
             if event["earliest"] <= event["idle"]:
@@ -509,10 +553,13 @@ def scenario_stop(bench, case):
 
     bench.check("STOP landing", landed)
     if expect:
+        kept = stopped_result(bench, rc, reload, at)
         bench.status(dict(state=ST["IDLE"], verdict=model.VERDICT_ERROR, err_code=model.ERR_ABORTED,
-                          access=0, run_count=bench.run_count & 0xFF), "STATUS after the abort")
-    # the SRAM models' latches moved in the two runs the model did not follow: reload content,
-    # and expect the next run from this state only where latches do not matter (no SOF)
+                          access=0, run_count=bench.run_count & 0xFF, fails=kept.total,
+                          log_level=kept.log_level, log_ovf=int(kept.log_ovf)), "STATUS after the abort")
+        bench.expect_items(kept)
+    # the SRAM models' latches moved in the two runs before: reload content, and expect the
+    # next run from this state only where latches do not matter (no SOF)
     bench.latches = None
     bench.run(rc)
 
