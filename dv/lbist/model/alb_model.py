@@ -477,6 +477,23 @@ def expected_status(cfg, patterns, klog, sigs, expected_ckpts, expected_final):
     return status
 
 
+def aborted_status(cfg, patterns, klog, sigs, expected_ckpts, expected_final, ckpts_decided,
+                   final_decided):
+    """STATUS compare fields of a run that a STOP ended: verdict ERROR, with the failing
+    checkpoint, window and fail_final of the compares decided before the STOP, i.e. checkpoints
+    0 .. ckpts_decided - 1 and, if final_decided, the final signature."""
+    reached = patterns >> klog
+    if not 0 <= ckpts_decided <= reached:
+        raise ValueError(f"{ckpts_decided} checkpoints decided, the run reaches {reached}")
+    if final_decided and ckpts_decided != reached:
+        raise ValueError("the final compare comes after every checkpoint's")
+    decided = {j: sig for j, sig in expected_ckpts.items() if j < ckpts_decided}
+    status = expected_status(cfg, patterns, klog, sigs, decided,
+                             expected_final if final_decided else None)
+    status["verdict"] = VERDICT_ERROR
+    return status
+
+
 # ---------------------------------------------------------------- chain flush
 
 

@@ -648,3 +648,48 @@ def test_verdict_checkpoint_only():
     obs = sigs_of([], 0x55)
     assert m.expected_status(MCU, 100, 8, obs, {0: 0x1234}, None) == NONE
     assert m.expected_status(MCU, 100, 8, obs, {0: 0x1234}, 0x55) == PASS
+
+
+ERROR_CLEAN = dict(verdict=m.VERDICT_ERROR, fail_final=0, fail_ckpt=0, win_first=0, win_last=0)
+
+
+@pytest.mark.parametrize("decided, want", [
+    (0, ERROR_CLEAN),
+    (2, ERROR_CLEAN),  # checkpoint 2 not yet decided: nothing failed
+    (3, dict(ERROR_CLEAN, fail_ckpt=2, win_first=4, win_last=5)),
+    (8, dict(ERROR_CLEAN, fail_ckpt=2, win_first=4, win_last=5)),
+])
+def test_aborted_checkpoint_prefix(decided, want):
+    # N = 16, k = 1: checkpoints 0, 1 and 3 right, 2 wrong; last match 1, so patterns 4 .. 5
+    obs = sigs_of([20 + j for j in range(8)], 99)
+    expected = {0: 20, 1: 21, 2: 0, 3: 23}
+    assert m.aborted_status(PAD, 16, 1, obs, expected, 99, decided, False) == want
+    if decided == 8:
+        assert m.aborted_status(PAD, 16, 1, obs, expected, 99, 8, True) == want
+
+
+def test_aborted_final():
+    # N = 6, k = 1: checkpoints 0..2, checkpoint 0 loaded
+    obs = sigs_of([20, 21, 22], 99)
+    # a wrong final counts only once decided; the window starts after checkpoint 0
+    assert m.aborted_status(PAD, 6, 1, obs, {0: 20}, 98, 3, False) == ERROR_CLEAN
+    assert m.aborted_status(PAD, 6, 1, obs, {0: 20}, 98, 3, True) == \
+        dict(ERROR_CLEAN, fail_final=1, win_first=2, win_last=5)
+    assert m.aborted_status(PAD, 6, 1, obs, {0: 20}, 99, 3, True) == ERROR_CLEAN
+    # a failing checkpoint decided before the STOP is kept, final decided or not
+    for final_decided in (False, True):
+        assert m.aborted_status(PAD, 6, 1, obs, {0: 1}, 99, 3, final_decided) == \
+            dict(ERROR_CLEAN, win_last=1)
+    # all decided: the fields of the uninterrupted run
+    for ckpts, final in (({0: 20}, 98), ({0: 1}, 98), ({2: 22}, 99), ({}, None)):
+        full = m.expected_status(PAD, 6, 1, obs, ckpts, final)
+        assert m.aborted_status(PAD, 6, 1, obs, ckpts, final, 3, True) == \
+            dict(full, verdict=m.VERDICT_ERROR)
+
+
+def test_aborted_refuses_impossible_prefix():
+    obs = sigs_of([20, 21, 22], 99)
+    with pytest.raises(ValueError):
+        m.aborted_status(PAD, 6, 1, obs, {}, 99, 4, False)  # only 3 checkpoints in the run
+    with pytest.raises(ValueError):
+        m.aborted_status(PAD, 6, 1, obs, {}, 99, 2, True)  # final before checkpoint 2
