@@ -50,6 +50,9 @@
   // scenario parameters
   integer stop_state;  // state the STOP strobe must land in (stop), or the reset trigger
   integer stop_occurrence;  // which visit of that state, 0 = first
+  integer stop_offset;  // cycle of that visit the STOP strobe is aimed at, 0 = first, -1 = middle
+  integer stop_progress;  // > 0: STOP written once STATUS reads this progress, not aimed
+  integer stop_unload_gap;  // cycles from the last unload's last shift to the STOP strobe, -1 = any
   integer reset_delay;  // clk cycles into that visit before rst_n falls
   integer reset_cycles;  // clk cycles rst_n is held low
   integer case_tck_half_ns;
@@ -68,6 +71,13 @@
   integer exp2_fail_ckpt;
   integer exp2_win_first;
   integer exp2_win_last;
+  // STATUS of an aborted run by where the STOP landed: [final decided][checkpoints decided]
+  reg abort_given[2][CKPT_DEPTH+1];
+  integer abort_verdict[2][CKPT_DEPTH+1];
+  integer abort_fail_final[2][CKPT_DEPTH+1];
+  integer abort_fail_ckpt[2][CKPT_DEPTH+1];
+  integer abort_win_first[2][CKPT_DEPTH+1];
+  integer abort_win_last[2][CKPT_DEPTH+1];
 
   task automatic read_case;
     reg [8*1024-1:0] path;
@@ -80,6 +90,13 @@
     integer b;
     integer c;
     integer i;
+    integer ckpts_decided;
+    integer final_decided;
+    integer verdict;
+    integer fail_final;
+    integer fail_ckpt;
+    integer win_first;
+    integer win_last;
     begin
       if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case=<path>");
       fd = $fopen(path, "r");
@@ -103,6 +120,10 @@
         exp_ckpt_valid[i] = 1'b0;
         exp_ckpt_sig[i] = 64'd0;
         exp_ckpt_xbits[i] = 64'd0;
+      end
+      for (i = 0; i <= CKPT_DEPTH; i = i + 1) begin
+        abort_given[0][i] = 1'b0;
+        abort_given[1][i] = 1'b0;
       end
       for (i = 0; i < NUM_CHAINS; i = i + 1) begin
         exp_chain_given[i] = 1'b0;
@@ -131,6 +152,9 @@
       max_cycles = 0;
       stop_state = -1;
       stop_occurrence = 0;
+      stop_offset = -1;
+      stop_progress = 0;
+      stop_unload_gap = -1;
       reset_delay = 2;
       reset_cycles = 3;
       case_tck_half_ns = 0;
@@ -181,6 +205,28 @@
             exp_ckpt_valid[a] = 1'b1;
             exp_ckpt_sig[a]   = value;
           end
+        end else if (key == "exp_abort") begin
+          n = $sscanf(
+              line,
+              "%s %d %d %d %d %d %d %d",
+              key,
+              ckpts_decided,
+              final_decided,
+              verdict,
+              fail_final,
+              fail_ckpt,
+              win_first,
+              win_last
+          );
+          if (n != 8 || ckpts_decided < 0 || ckpts_decided > CKPT_DEPTH || final_decided < 0 ||
+              final_decided > 1)
+            $fatal(1, "bad exp_abort line: %0s", line);
+          abort_given[final_decided][ckpts_decided] = 1'b1;
+          abort_verdict[final_decided][ckpts_decided] = verdict;
+          abort_fail_final[final_decided][ckpts_decided] = fail_final;
+          abort_fail_ckpt[final_decided][ckpts_decided] = fail_ckpt;
+          abort_win_first[final_decided][ckpts_decided] = win_first;
+          abort_win_last[final_decided][ckpts_decided] = win_last;
         end else if (key == "chain_cells") begin
           n = $sscanf(line, "%s %d %d", key, a, b);
           if (n != 3 || a < 0 || a >= NUM_CHAINS) $fatal(1, "bad chain_cells line: %0s", line);
@@ -237,6 +283,9 @@
           else if (key == "max_cycles") max_cycles = a;
           else if (key == "stop_state") stop_state = a;
           else if (key == "stop_occurrence") stop_occurrence = a;
+          else if (key == "stop_offset") stop_offset = a;
+          else if (key == "stop_progress") stop_progress = a;
+          else if (key == "stop_unload_gap") stop_unload_gap = a;
           else if (key == "reset_delay") reset_delay = a;
           else if (key == "reset_cycles") reset_cycles = a;
           else if (key == "tck_half_ns") case_tck_half_ns = a;

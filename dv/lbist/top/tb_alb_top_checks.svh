@@ -93,6 +93,7 @@
   integer period_max;
   integer shifts_since_capture;
   integer unloads;  // patterns whose unload completed at the pins
+  integer last_unload_cycle;  // cycle of the last shift of the latest unload, -1 before one
   integer settle_cycles;
   integer shift_div;
   integer pattern_period;
@@ -102,6 +103,7 @@
   logic stop_seen;
   integer stop_cycle;
   integer stop_state_seen;
+  integer stop_visit_offset;  // cycle of that state's visit the strobe came in, 0 = first
   logic idle_after_stop;
   integer abort_cycles;
   integer abort_worst;
@@ -112,6 +114,7 @@
   integer watch_entry;
   integer watch_exit;
   integer state_prev;
+  integer state_entry;  // first cycle of the current visit of probe_state
 
   task automatic monitor_reset;
     integer d;
@@ -131,11 +134,13 @@
       period_max = 0;
       shifts_since_capture = 0;
       unloads = 0;
+      last_unload_cycle = -1;
       run_strobes = 0;
       run_strobe_cycle = -1;
       stop_seen = 1'b0;
       stop_cycle = -1;
       stop_state_seen = -1;
+      stop_visit_offset = -1;
       idle_after_stop = 1'b0;
       abort_cycles = -1;
       watch_visits = 0;
@@ -157,6 +162,7 @@
     watch_state = -1;
     watch_occurrence = 0;
     state_prev = ST_IDLE;
+    state_entry = 0;
   end
 
   always @(posedge clk) begin : monitor
@@ -191,10 +197,12 @@
         run_strobes = run_strobes + 1;
         run_strobe_cycle = clk_cycles;
       end
+      if (probe_state != state_prev) state_entry = clk_cycles;
       if (probe_wr_control && probe_payload[CTL_STOP_BIT]) begin
         stop_seen = 1'b1;
         stop_cycle = clk_cycles;
         stop_state_seen = probe_state;
+        stop_visit_offset = clk_cycles - state_entry;
       end
       // Abort: no clock enable from the cycle after the STOP strobe; time to IDLE.
       if (stop_seen && clk_cycles > stop_cycle) begin
@@ -288,7 +296,10 @@
         for (d = 0; d < NUM_DOMAINS; d = d + 1) shift_pulses[d] = shift_pulses[d] + 1;
         if (launches > 0) begin
           shifts_since_capture = shifts_since_capture + 1;
-          if (shifts_since_capture == cfg_chain_len) unloads = unloads + 1;
+          if (shifts_since_capture == cfg_chain_len) begin
+            unloads = unloads + 1;
+            last_unload_cycle = clk_cycles;
+          end
         end
       end
       if (clk_en != 0 && !scan_en) begin
@@ -539,17 +550,65 @@
     end
   endtask
 
-  // STATUS of an aborted run: the verdict and code of the specification; progress is what the
-  // pins unloaded.
+  // STATUS and DIAG of an aborted run. A STOP drops every compare not yet decided when it acts
+  // and the report keeps those decided before it. Where the strobe lands, counted from the last
+  // shift of the latest unload (cycle U): in U it replaces the unload's end, so that pattern is
+  // neither counted in progress nor its checkpoint stored; a checkpoint is decided in U + 4, so
+  // a strobe in U + 1 .. U + 3 finds it stored but drops its compare. The final signature is
+  // taken as COMPARE starts and decided in its second cycle.
   task automatic check_aborted;
+    integer gap;
+    integer progress;
+    integer ckpts_decided;
+    integer final_decided;
+    integer final_taken;
+    integer stored;
+    integer i;
+    reg [DIAG_DATA_W-1:0] item;
+    reg [7:0] index;
     begin
       poll_state(ST_IDLE, stop_cycle);
       read_status;
+      gap = (last_unload_cycle < 0) ? -1 : stop_cycle - last_unload_cycle;
+      if (stop_unload_gap >= 0 && gap != stop_unload_gap)
+        $fatal(
+            1,
+            "%0s: STOP strobe %0d cycles after the last unload, the case aims at %0d",
+            case_name,
+            gap,
+            stop_unload_gap
+        );
+      progress = (gap == 0) ? unloads - 1 : unloads;
+      ckpts_decided = ((gap >= 1 && gap <= 3) ? progress - 1 : progress) >> cfg_klog;
+      final_taken = (stop_state_seen == ST_COMPARE) ? 1 : 0;
+      final_decided = (final_taken != 0 && stop_visit_offset >= 1) ? 1 : 0;
+      if (!abort_given[final_decided][ckpts_decided])
+        $fatal(
+            1,
+            "%0s: no model STATUS for a STOP after %0d checkpoint compares (final %0d)",
+            case_name,
+            ckpts_decided,
+            final_decided
+        );
+      $display("%0s: STOP %0d cycles after the last unload, %0d checkpoints and final %0d decided",
+               case_name, gap, ckpts_decided, final_decided);
       check_value("abort result", status_field(F_RESULT, RESULT_W), RES_OK);
-      check_value("abort verdict", status_field(F_VERDICT, VERDICT_W), VERDICT_ERROR);
+      check_value("abort state", status_field(F_STATE, STATE_W), ST_IDLE);
+      check_value("abort verdict", status_field(F_VERDICT, VERDICT_W),
+                  abort_verdict[final_decided][ckpts_decided]);
       check_value("abort err_code", status_field(F_ERR_CODE, ERR_W), ERR_ABORTED);
+      check_value("abort err_chain", status_field(F_ERR_CHAIN, CHAIN_IDX_W), 0);
+      check_value("abort err_phase", status_field(F_ERR_PHASE, 1), 0);
+      check_value("abort fail_final", status_field(F_FAIL_FINAL, 1),
+                  abort_fail_final[final_decided][ckpts_decided]);
+      check_value("abort fail_ckpt", status_field(F_FAIL_CKPT, CKPT_IDX_W),
+                  abort_fail_ckpt[final_decided][ckpts_decided]);
+      check_value("abort win_first", status_field(F_WIN_FIRST, PATTERN_W),
+                  abort_win_first[final_decided][ckpts_decided]);
+      check_value("abort win_last", status_field(F_WIN_LAST, PATTERN_W),
+                  abort_win_last[final_decided][ckpts_decided]);
       check_value("abort access", status_field(F_ACCESS, ACC_W), 64'd0);
-      check_value("abort progress", status_field(F_PROGRESS, PATTERN_W), unloads);
+      check_value("abort progress", status_field(F_PROGRESS, PATTERN_W), progress);
       if (!idle_after_stop) $fatal(1, "%0s: alb_seq never reached IDLE after STOP", case_name);
       if (abort_cycles > abort_worst) abort_worst = abort_cycles;
       if (abort_cycles > ABORT_CYCLES_MAX)
@@ -562,6 +621,36 @@
         );
       if (lbist_active || scan_en || clk_en != 0)
         $fatal(1, "%0s: outputs not low after the abort", case_name);
+
+      // DIAG: the checkpoints of the counted patterns are stored, the final once COMPARE began
+      for (i = 0; i < CKPT_DEPTH; i = i + 1) begin
+        stored = (((i + 1) << cfg_klog) <= progress) ? 1 : 0;
+        index  = {DIAG_CLASS_CKPT, i[5:0]};
+        diag_read(index, item);
+        if (item[DITEM_VALID_BIT] !== stored[0])
+          $fatal(
+              1,
+              "%0s: after the abort checkpoint %0d valid is %b, expected %0d",
+              case_name,
+              i,
+              item[DITEM_VALID_BIT],
+              stored
+          );
+        if (stored != 0 && item[MISR_W-1:0] !== exp_ckpt_sig[i][MISR_W-1:0])
+          $fatal(
+              1,
+              "%0s: after the abort checkpoint %0d is 0x%0h, expected 0x%0h",
+              case_name,
+              i,
+              item[MISR_W-1:0],
+              exp_ckpt_sig[i][MISR_W-1:0]
+          );
+      end
+      diag_read({DIAG_CLASS_FINAL, 6'd0}, item);
+      check_value("abort final valid", {63'd0, item[DITEM_VALID_BIT]}, final_taken);
+      if (final_taken != 0)
+        check_value("abort final signature", {{(64 - MISR_W) {1'b0}}, item[MISR_W-1:0]},
+                    exp_final_sig);
     end
   endtask
 

@@ -4,70 +4,134 @@
   // ---------------------------------------------------------------- scenarios
   // stop: a reference run measures when the target state comes after the RUN strobe and how long
   // the parked CONTROL update takes to reach alb_seq; the second run (RUN in DONE) gets a STOP
-  // aimed at the middle of that state; a third run from IDLE must pass as the first did.
+  // aimed at a cycle of that state's visit (stop_offset, else its middle); a last run from IDLE
+  // must pass as the first did. With stop_progress the STOP is instead written once STATUS
+  // shows that progress, in a run from IDLE, with no reference run.
   task automatic scenario_stop;
     integer fire_latency;
     integer target_offset;
     integer target_len;
+    integer aim_offset;
     integer target_cycle;
     integer release_cycle;
     integer start_cycle;
     integer gclk_at_stop  [NUM_DOMAINS];
     integer i;
     begin
-      if (stop_state < ST_CHECK || stop_state > ST_COMPARE)
-        $fatal(1, "%0s: stop_state %0d is not a run state", case_name, stop_state);
-      watch_state = stop_state;
-      watch_occurrence = stop_occurrence;
-      setup_run(RES_OK);
-      monitor_reset;
-      start_cycle = clk_cycles;
-      control_park(3'b001 << CTL_RUN_BIT, RES_OK);
-      control_release(clk_cycles + 2);
-      finish_run(start_cycle);
-      if (watch_entry < 0 || watch_exit < 0)
-        $fatal(
-            1,
-            "%0s: the reference run never left visit %0d of state %0d",
-            case_name,
-            stop_occurrence,
-            stop_state
-        );
-      target_offset = watch_entry - run_strobe_cycle;
-      target_len = watch_exit - watch_entry;
+      if (stop_progress > 0) begin
+        setup_run(RES_OK);
+        start_cycle = clk_cycles;
+        start_run(RES_OK);
+        wait_progress(stop_progress, start_cycle);
+        write_control(3'b001 << CTL_STOP_BIT, RES_OK);
+        while (!stop_seen) wait_cycles(1);
+        if (stop_state_seen < ST_LOAD || stop_state_seen > ST_SHIFT)
+          $fatal(
+              1,
+              "%0s: STOP after progress %0d landed in state %0d, not among the patterns",
+              case_name,
+              stop_progress,
+              stop_state_seen
+          );
+      end else begin
+        if (stop_state < ST_CHECK || stop_state > ST_COMPARE)
+          $fatal(1, "%0s: stop_state %0d is not a run state", case_name, stop_state);
+        watch_state = stop_state;
+        watch_occurrence = stop_occurrence;
+        setup_run(RES_OK);
+        monitor_reset;
+        start_cycle = clk_cycles;
+        control_park(3'b001 << CTL_RUN_BIT, RES_OK);
+        control_release(clk_cycles + 2);
+        finish_run(start_cycle);
+        if (watch_entry < 0 || watch_exit < 0)
+          $fatal(
+              1,
+              "%0s: the reference run never left visit %0d of state %0d",
+              case_name,
+              stop_occurrence,
+              stop_state
+          );
+        target_offset = watch_entry - run_strobe_cycle;
+        target_len = watch_exit - watch_entry;
+        aim_offset = (stop_offset >= 0) ? stop_offset : target_len / 2;
+        if (aim_offset >= target_len)
+          $fatal(
+              1,
+              "%0s: stop_offset %0d beyond the visit's %0d cycles",
+              case_name,
+              stop_offset,
+              target_len
+          );
 
-      // second run: the same parked-release timing gives the same latency
-      monitor_reset;
-      control_park(3'b001 << CTL_RUN_BIT, RES_OK);
-      release_cycle = clk_cycles + 2;
-      control_release(release_cycle);
-      while (run_strobe_cycle < 0) wait_cycles(1);
-      fire_latency = run_strobe_cycle - release_cycle;
-      target_cycle = run_strobe_cycle + target_offset + target_len / 2;
-      control_park(3'b001 << CTL_STOP_BIT, RES_OK);
-      control_release(target_cycle - fire_latency);
-      while (!stop_seen) wait_cycles(1);
-      if (stop_state_seen != stop_state)
-        $fatal(
-            1,
-            "%0s: STOP strobe landed in state %0d, aimed at %0d (visit %0d, %0d cycles)",
-            case_name,
-            stop_state_seen,
-            stop_state,
-            stop_occurrence,
-            target_len
-        );
+        // second run: the same parked-release timing gives the same latency
+        monitor_reset;
+        control_park(3'b001 << CTL_RUN_BIT, RES_OK);
+        release_cycle = clk_cycles + 2;
+        control_release(release_cycle);
+        while (run_strobe_cycle < 0) wait_cycles(1);
+        fire_latency = run_strobe_cycle - release_cycle;
+        target_cycle = run_strobe_cycle + target_offset + aim_offset;
+        control_park(3'b001 << CTL_STOP_BIT, RES_OK);
+        control_release(target_cycle - fire_latency);
+        while (!stop_seen) wait_cycles(1);
+        if (stop_state_seen != stop_state || watch_entry < 0 ||
+            stop_cycle - watch_entry != aim_offset)
+          $fatal(
+              1,
+              "%0s: STOP strobe landed in state %0d cycle %0d, aimed at %0d cycle %0d (visit %0d)",
+              case_name,
+              stop_state_seen,
+              stop_visit_offset,
+              stop_state,
+              aim_offset,
+              stop_occurrence
+          );
+      end
       @(negedge clk);  // the last edge the strobe cycle may gate is past
       for (i = 0; i < NUM_DOMAINS; i = i + 1) gclk_at_stop[i] = gclk_edges[i];
       check_aborted;
       for (i = 0; i < NUM_DOMAINS; i = i + 1)
       check_count("gated clock edges after STOP", gclk_edges[i], gclk_at_stop[i]);
       $display("TARGET abort_to_idle %0d %0d", abort_cycles, ABORT_CYCLES_MAX);
-      $display("%0s: STOP in state %0d (visit %0d of %0d cycles), IDLE after %0d cycles",
-               case_name, stop_state_seen, stop_occurrence, target_len, abort_cycles);
+      if (stop_progress > 0)
+        $display(
+            "%0s: STOP after progress %0d in state %0d cycle %0d, IDLE after %0d cycles",
+            case_name,
+            stop_progress,
+            stop_state_seen,
+            stop_visit_offset,
+            abort_cycles
+        );
+      else
+        $display(
+            "%0s: STOP in state %0d cycle %0d (visit %0d of %0d cycles), IDLE after %0d cycles",
+            case_name,
+            stop_state_seen,
+            stop_visit_offset,
+            stop_occurrence,
+            target_len,
+            abort_cycles
+        );
 
-      // third run, from IDLE after the abort
+      // last run, from IDLE after the abort
       run_and_check;
+    end
+  endtask
+
+  // Poll STATUS during a run until progress reads at least count.
+  task automatic wait_progress(input integer count, input integer start_cycle);
+    begin
+      read_status;
+      while (status_field(
+          F_PROGRESS, PATTERN_W
+      ) < count) begin
+        if (status_field(F_STATE, STATE_W) == ST_DONE)
+          $fatal(1, "%0s: the run ended before progress reached %0d", case_name, count);
+        if (clk_cycles - start_cycle > 20000 + 2 * run_cycles)
+          $fatal(1, "%0s: progress never reached %0d", case_name, count);
+        read_status;
+      end
     end
   endtask
 

@@ -31,7 +31,8 @@ FIRST_MASK_DRAW = {"mcu": 16, "pad": 4}
 # Case keys passed to the bench unchanged: the scenario and its timing parameters.
 SCENARIO_KEYS = ("scenario", "stop_occurrence", "reset_delay", "reset_cycles", "tck_half_ns",
                  "tck_stop_ns", "walk_len", "walk_seed", "cut_bits", "tms_reset",
-                 "min_progress_values", "busy_chain", "busy_len", "reset_ckpt_data")
+                 "min_progress_values", "busy_chain", "busy_len", "reset_ckpt_data",
+                 "stop_offset", "stop_progress", "stop_unload_gap")
 STATE_CODES = {name[3:]: value for name, value in vars(model).items() if name.startswith("ST_")}
 
 targets = []  # (case, name, measured, bound) from every bench run
@@ -165,6 +166,17 @@ def expected_lines(name, case):
         outcome.update(progress=patterns, final_valid=1, active=1,
                        shift_pulses=2 * flush_shifts + (patterns + 1) * chain_len,
                        capture_pulses=2 * patterns)
+        if scenario == "stop":
+            # STATUS of the aborted run for each point the STOP may reach: checkpoints 0 .. c - 1
+            # decided, and the final too once all are; the bench picks by where the STOP landed
+            reached = patterns >> klog
+            alternatives = [(c, False) for c in range(reached + 1)] + [(reached, True)]
+            for decided, final_decided in alternatives:
+                st = model.aborted_status(cfg, patterns, klog, sigs, loaded_ckpts, loaded_final,
+                                          decided, final_decided)
+                lines.append(f"exp_abort {decided} {int(final_decided)} {st['verdict']} "
+                             f"{st['fail_final']} {st['fail_ckpt']} {st['win_first']} "
+                             f"{st['win_last']}")
         if scenario == "run_again":
             # the second run: final expectation changed to a wrong value
             second = model.expected_status(cfg, patterns, klog, sigs, loaded_ckpts,
