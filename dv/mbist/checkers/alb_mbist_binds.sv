@@ -2,7 +2,9 @@
 
 `default_nettype none  // a renamed unit port is an error, not a new net
 
-bind alb_mbist_seq alb_mbist_seq_checker #(
+// The sequencer's checker also reads the algorithm store's user table, so it is bound where both
+// are seen, on the sequencer's ports.
+bind alb_mbist alb_mbist_seq_checker #(
     .NUM_MEMS(NUM_MEMS),
     .ADDR_W(ADDR_W),
     .DATA_W(DATA_W),
@@ -13,25 +15,28 @@ bind alb_mbist_seq alb_mbist_seq_checker #(
     .FAIL_LOG_DEPTH(FAIL_LOG_DEPTH),
     .MEM_ADDR_W(MEM_ADDR_W)
 ) u_seq_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .wr_control(wr_control),
-    .wr_payload(wr_payload),
-    .cfg_algo(cfg_algo),
-    .cfg_mem_en(cfg_mem_en),
-    .cfg_pause(cfg_pause),
-    .cfg_log_all(cfg_log_all),
-    .state(state),
-    .run_start(run_start),
-    .run_abort(run_abort),
-    .op_valid(op_valid),
-    .op_write(op_write),
-    .op_count(op_count),
-    .op_elem(op_elem),
-    .op_cancel(op_cancel),
-    .test_en(test_en),
-    .mbist_active(mbist_active),
-    .credit_ret(credit_ret)
+    .clk(u_seq.clk),
+    .rst_n(u_seq.rst_n),
+    .wr_control(u_seq.wr_control),
+    .wr_payload(u_seq.wr_payload),
+    .cfg_algo(u_seq.cfg_algo),
+    .cfg_mem_en(u_seq.cfg_mem_en),
+    .cfg_pause(u_seq.cfg_pause),
+    .cfg_log_all(u_seq.cfg_log_all),
+    .state(u_seq.state),
+    .run_start(u_seq.run_start),
+    .run_abort(u_seq.run_abort),
+    .op_valid(u_seq.op_valid),
+    .op_write(u_seq.op_write),
+    .op_count(u_seq.op_count),
+    .op_bg(u_seq.op_bg),
+    .op_elem(u_seq.op_elem),
+    .op_cancel(u_seq.op_cancel),
+    .test_en(u_seq.test_en),
+    .mbist_active(u_seq.mbist_active),
+    .credit_ret(u_seq.credit_ret),
+    .user_table(u_algo.user_table_reg),
+    .user_len(u_algo.user_len)
 );
 
 bind alb_mbist_collar alb_mbist_collar_checker #(

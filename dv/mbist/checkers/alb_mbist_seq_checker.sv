@@ -1,6 +1,6 @@
-// Bound checker of alb_mbist_seq, on its ports: credits in log mode all, op issue with no bubble
-// in log mode first, test-mode requests that change only between runs, the abort bound and
-// quiet outputs in reset.
+// Checker of alb_mbist_seq on its ports and the user table, bound in alb_mbist: credits in log mode
+// all, op issue with no bubble but the pauses in log mode first, test-mode requests that change
+// only between runs, the abort bound and quiet outputs in reset.
 
 module alb_mbist_seq_checker #(
     parameter integer NUM_MEMS = 4,
@@ -27,15 +27,20 @@ module alb_mbist_seq_checker #(
     op_valid,
     op_write,
     op_count,
+    op_bg,
     op_elem,
     op_cancel,
     test_en,
     mbist_active,
-    credit_ret
+    credit_ret,
+    user_table,
+    user_len
 );
 
   `include "alb_tap_defs.vh"
   `include "alb_mbist_defs.vh"
+
+  localparam integer USER_LEN_W = USER_IDX_W + 1;  // n = 0 .. USER_ELEMENTS
 
   input wire clk;
   input wire rst_n;
@@ -51,11 +56,15 @@ module alb_mbist_seq_checker #(
   input wire op_valid;
   input wire op_write;
   input wire [CNT_W-1:0] op_count;
+  input wire [BG_W-1:0] op_bg;
   input wire [ELEM_IDX_W-1:0] op_elem;
   input wire op_cancel;
   input wire [NUM_MEMS-1:0] test_en;
   input wire mbist_active;
   input wire [2*NUM_MEMS-1:0] credit_ret;
+  // alb_mbist_algo's user table (entry i at [ELEM_W*i +: ELEM_W]) and its length n
+  input wire [USER_ELEMENTS*ELEM_W-1:0] user_table;
+  input wire [USER_LEN_W-1:0] user_len;
 
   localparam integer CREDIT_CNT_W = 8;  // room below 0 and above FIFO_DEPTH for the checks
 
@@ -94,33 +103,66 @@ module alb_mbist_seq_checker #(
   endgenerate
 
   // ---------------------------------------------------------------- op issue with no bubble
-  // In log mode first, from the pass's first op on, a cycle without an op is a pause: the gap
-  // is exactly 2^p (Retention: CONFIG.pause; USER: a power of two up to 2^PAUSE_MAX) and the
-  // element changes across it. Other algorithms have no gap.
-  integer gap = 0;
-  logic issued = 1'b0;
-  reg [ELEM_IDX_W-1:0] elem_before_gap;
-  wire gap_ends = issuing && op_valid && issued && (gap > 0);
+  // In log mode first, from the pass's first op on, each op follows the one before it with no idle
+  // cycle but 2^p for every pause element the sequencer passes between their two elements ("Op
+  // issue"): those after the last op's element and before this op's, and, when the background
+  // changes between the two, on to the algorithm's end and on from element 0 ("Each background
+  // runs the whole algorithm"). USER's pause elements are the user table's, Retention's are its
+  // elements 1 and 3 with p = CONFIG.pause, and the other algorithms have none.
+  localparam integer RETENTION_PAUSE_1 = 1;
+  localparam integer RETENTION_PAUSE_2 = 3;
+
+  logic bus_in_pass = 1'b0;  // the op bus is registered: it shows a pass's ops a cycle late
+  integer gap = 0;  // idle cycles since the last op
+  logic issued = 1'b0;  // the pass has issued an op
+  reg [ELEM_IDX_W-1:0] last_elem;  // element and background of the last op
+  reg [BG_W-1:0] last_bg;
+  wire op_follows = bus_in_pass && op_valid && issued;
+  wire bg_changes = (op_bg != last_bg);
+
+  always @(posedge clk) bus_in_pass <= rst_n && issuing;
 
   always @(posedge clk) begin
-    if (!rst_n || run_start || !issuing) begin
+    if (!rst_n || run_start || !bus_in_pass) begin
       gap <= 0;
       issued <= 1'b0;
     end else if (op_valid) begin
       gap <= 0;
       issued <= 1'b1;
-      elem_before_gap <= op_elem;
+      last_elem <= op_elem;
+      last_bg <= op_bg;
     end else if (issued) begin
       gap <= gap + 1;
     end
   end
 
-  wire pause_gap = (cfg_algo == ALGO_RETENTION) ? (gap == (1 << cfg_pause)) :
-      (cfg_algo == ALGO_USER) ? ((gap & (gap - 1)) == 0) && (gap <= (1 << PAUSE_MAX)) : 1'b0;
+  // Element i lies between the last op's element and this op's, in the order they run.
+  function automatic logic passed(input integer i, input integer from, input integer to,
+                                  input logic wrap);
+    passed = wrap ? ((i > from) || (i < to)) : ((i > from) && (i < to));
+  endfunction
+
+  integer pause_cycles;  // idle cycles the pause elements passed between the two ops take
+  logic   user_pause;
+
+  always @* begin
+    pause_cycles = 0;
+    if (cfg_algo == ALGO_USER) begin
+      for (int i = 0; i < USER_ELEMENTS; i++) begin
+        user_pause = (i < user_len) && user_table[ELEM_W*i+ELEM_PAUSE_BIT];
+        if (user_pause && passed(i, last_elem, op_elem, bg_changes)) begin
+          pause_cycles += 1 << user_table[ELEM_W*i+ELEM_P_LSB+:PAUSE_W];
+        end
+      end
+    end else if (cfg_algo == ALGO_RETENTION) begin
+      if (passed(RETENTION_PAUSE_1, last_elem, op_elem, bg_changes)) pause_cycles += 1 << cfg_pause;
+      if (passed(RETENTION_PAUSE_2, last_elem, op_elem, bg_changes)) pause_cycles += 1 << cfg_pause;
+    end
+  end
 
   a_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n || cfg_log_all)
-      gap_ends |-> pause_gap && (op_elem != elem_before_gap));
+      op_follows |-> (gap == pause_cycles));
 
   // ---------------------------------------------------------------- test-mode requests
   // test_en rises as the run leaves CHECK for op issue, before any op, and falls only into
@@ -214,6 +256,9 @@ module alb_mbist_seq_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) stop_strobe && (state == ST_DRAIN));
 
   c_pause_gap :
-  cover property (@(posedge clk) disable iff (!rst_n) gap_ends);
+  cover property (@(posedge clk) disable iff (!rst_n) op_follows && (gap > 0));
+
+  c_pause_gap_across_background :
+  cover property (@(posedge clk) disable iff (!rst_n) op_follows && (gap > 0) && bg_changes);
 
 endmodule
