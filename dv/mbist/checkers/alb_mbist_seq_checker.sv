@@ -183,18 +183,23 @@ module alb_mbist_seq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (state == ST_IDLE) || (state == ST_DONE) || (state == ST_CHECK) |-> (test_en == '0));
 
-  // mbist_active covers every collar's test-mode flop, one cycle behind test_en
+  // mbist_active rises with the first collar's test-mode request and falls one cycle after the
+  // last collar's test mode drops. A collar's test-mode flop takes test_en a cycle behind it and
+  // clears with rst_n, as mbist_active does, so a reset ends both at once.
+  logic collar_test_mode = 1'b0;  // some collar is in test mode
+  logic collar_test_mode_before = 1'b0;  // ... was at the previous edge, and no reset since
+  always @(posedge clk) begin
+    collar_test_mode <= rst_n && (test_en != '0);
+    collar_test_mode_before <= rst_n && collar_test_mode;
+  end
+
   a_active_covers_test_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) ((test_en != '0) || ($past(
-      test_en
-  ) != '0)) |-> mbist_active);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (test_en != '0) || collar_test_mode |-> mbist_active);
 
   a_active_only_near_test_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) mbist_active |-> (test_en != '0) || ($past(
-      test_en
-  ) != '0) || ($past(
-      test_en, 2
-  ) != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbist_active |-> (test_en != '0) || collar_test_mode || collar_test_mode_before);
 
   a_op_only_in_test_mode :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> (test_en != '0));
