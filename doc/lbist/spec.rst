@@ -233,8 +233,11 @@ data     MISR_W + 1   74:10    42:10    item data
 index [7:6]       [5:0]       data
 ================= =========== ====================================================================
 0 chain           chain c     [MLW-1:0] measured length of the last flush, [MLW+3:MLW] chain code
+                              (cleared as a flush starts, set as it ends; after a STOP in a
+                              flush not defined)
 1 checkpoint      j           [MISR_W-1:0] observed checkpoint j, [MISR_W] valid (cleared at RUN)
-2 final           0           [MISR_W-1:0] final signature, [MISR_W] valid (cleared at RUN)
+2 final           0           [MISR_W-1:0] final signature, [MISR_W] valid (cleared at RUN,
+                              set on entering COMPARE)
 ================= =========== ====================================================================
 
 An undefined item (class 3, a checkpoint j >= CKPT_DEPTH, a chain c >= NUM_CHAINS) returns data
@@ -320,20 +323,26 @@ code state       what happens
 ==== =========== ====================================================================
 
 * RUN is accepted in IDLE and DONE and ignored otherwise. It clears verdict, error code, chain,
-  phase, failing window, progress and the observed-checkpoint and final valid bits. CLEAR in IDLE
-  or DONE clears verdict, error code, chain, phase and failing window; the observed checkpoints,
-  final signature, chain lengths and progress stay readable until the next RUN.
+  phase, fail_final, failing checkpoint and window, progress and the observed-checkpoint and
+  final valid bits. CLEAR in IDLE or DONE clears verdict, error code, chain, phase, fail_final,
+  failing checkpoint and window; the observed checkpoints, final signature and progress stay
+  readable until the next RUN, the chain items until the next flush starts.
 * CHECK samples the check result no earlier than 2 cycles after the RUN strobe, so an access flag
   set by the RUN bundle itself (LOST_WRITE) is seen.
 * STOP acts only in CHECK..COMPARE. CHECK lasts 3 cycles, shorter than any second JTAG update,
-  so over the pins a STOP lands in FLUSH_PRE at the earliest. ABORT drops every ``clk_en`` at once, then ``scan_en``, then
-  ``lbist_active``; IDLE within 8 clk cycles of the STOP strobe.
+  so over the pins a STOP lands in FLUSH_PRE at the earliest. ABORT drops every ``clk_en`` at
+  once, then ``scan_en``, then ``lbist_active``; IDLE within 8 clk cycles of the STOP strobe.
+  A STOP strobe in the cycle of an unload's last shift leaves that pattern out of progress and
+  its checkpoint unstored. A STOP drops the compares not yet decided and the report keeps those
+  decided before it: a strobe 1 to 3 cycles after an unload's last shift stores that checkpoint
+  but does not compare it, and one in COMPARE's first cycle leaves the final uncompared.
 * CONFIG, MASK, EXPECT and CHAINLEN writes that arrive in CHECK..ABORT are not applied and set
   WRITE_BUSY;
   CONTROL and DIAG writes are always applied. The CONFIG register cannot change during a run, so
   it is the run's copy.
-* ``lbist_active`` is high from FLUSH_PRE to the end of FLUSH_POST, with two idle cycles after it
-  rises before the first pulse.
+* ``lbist_active`` is high from FLUSH_PRE to the end of FLUSH_POST: 3 + q cycles before the
+  first flush pulse and 6 after the last; between a flush's last pulse and LOAD's first, and
+  between the last unload pulse and the second flush's first, lie 4 + q idle cycles.
 
 **Pattern timing.** Edges numbered within a pattern; a pulse "at edge e" is an enable high in the
 cycle that ends at edge e. Divider q, settle s, D domains, chain length L:

@@ -118,6 +118,7 @@ wr_payload, run_active
 cfg_applied                  in   empties the mask table, clears every expected valid bit
 cfg_patterns, cfg_klog       in
 run_start, misr_clear        in   clear MISR, observed valid bits, failing-window state
+run_abort                    in   drops the compares not yet decided
 misr_step, capture_start,    in   from alb_seq
 pat_idx, unload_done,
 compare_start

@@ -285,7 +285,8 @@ code state   what happens
   build lacks).
 * STOP acts in CHECK..VERIFY and DRAIN: ABORT, then IDLE with verdict ERROR, error ABORTED,
   every SRAM released, within 8 clk cycles of the STOP strobe. ``rst_n`` does the same in one
-  cycle.
+  cycle. After a STOP the records still in the collars' FIFOs are discarded; the log, fail counts
+  and first fails keep what they held.
 * CLEAR in IDLE or DONE clears the verdict, error code and per-SRAM status; the log, first fails
   and counts stay readable until the next RUN.
 * APPLY is taken only in DONE after an ANALYZE run whose solutions are still valid; otherwise it
@@ -297,9 +298,9 @@ code state   what happens
   last collar's test mode drops.
 
 **Drain and log.** Each cycle the log takes the head of the lowest-index non-empty FIFO. In log
-mode first the log keeps the first FAIL_LOG_DEPTH records drained and discards the rest (log
-overflow); the order is fixed by the op schedule and the pipeline depths, and the model
-reproduces it. In log mode all the drain stalls while the log is full and resumes as DIAG POPs
+mode first the log takes each record drained while it has room (a POP makes room) and discards
+the rest (log overflow); the order is fixed by the op schedule and the pipeline depths, and the
+model reproduces it. In log mode all the drain stalls while the log is full and resumes as DIAG POPs
 make room. Every record gets a sequence number, its position in the run's log order (0, 1, ...).
 A POP names the head record by run count and sequence number; one naming any other record is
 ignored, so a retried or stale scan never loses a record.
@@ -327,7 +328,8 @@ JTAG registers
 The TAP core's (LBIST specification, "JTAG registers"): 5-bit IR captured as ``00001``, IDCODE
 in Test-Logic-Reset, BYPASS for 0x1F and every undefined code, the result field in bits [1:0] of
 every private register, the length rule and LOST_WRITE (set by a dropped CONFIG, ALGO or REPAIR
-update, cleared by an accepted CONFIG).
+update, cleared by an accepted CONFIG). For DIAG and REPAIR the length rule counts the longer of
+the update and capture lengths.
 
 ====== ======== ================================== ===============================================
 IR     register update (Update-DR)                 capture (Capture-DR), LSB nearest TDO
