@@ -335,7 +335,8 @@ code state       what happens
   A STOP strobe in the cycle of an unload's last shift leaves that pattern out of progress and
   its checkpoint unstored. A STOP drops the compares not yet decided and the report keeps those
   decided before it: a strobe 1 to 3 cycles after an unload's last shift stores that checkpoint
-  but does not compare it, and one in COMPARE's first cycle leaves the final uncompared.
+  (valid in DIAG) but does not compare it, and one in COMPARE's first cycle leaves the stored
+  final signature uncompared.
 * CONFIG, MASK, EXPECT and CHAINLEN writes that arrive in CHECK..ABORT are not applied and set
   WRITE_BUSY;
   CONTROL and DIAG writes are always applied. The CONFIG register cannot change during a run, so

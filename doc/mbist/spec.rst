@@ -284,9 +284,10 @@ code state   what happens
   (a single background code past log2(Wmax) and not 7), BAD_MODE (a mode or log mode this
   build lacks).
 * STOP acts in CHECK..VERIFY and DRAIN: ABORT, then IDLE with verdict ERROR, error ABORTED,
-  every SRAM released, within 8 clk cycles of the STOP strobe. ``rst_n`` does the same in one
-  cycle. After a STOP the records still in the collars' FIFOs are discarded; the log, fail counts
-  and first fails keep what they held.
+  every SRAM released, within 8 clk cycles of the STOP strobe. The log, fail counts and first
+  fails keep what they held at the end of ABORT's first cycle; the records then still in the
+  collars' FIFOs are discarded, without log_ovf. ``rst_n`` releases every SRAM in one cycle and
+  resets the rest ("Clocks and resets").
 * CLEAR in IDLE or DONE clears the verdict, error code and per-SRAM status; the log, first fails
   and counts stay readable until the next RUN.
 * APPLY is taken only in DONE after an ANALYZE run whose solutions are still valid; otherwise it
