@@ -233,7 +233,7 @@ synth-lbist: $(addprefix synth-lbist-,$(LBIST_CONFIGS))
 
 LBIST_SYNTH := $(BUILD)/synth/lbist
 
-synth-lbist-%: $(LBIST_RTL) syn/synth.tcl syn/sta.tcl syn/lbist/alb_lbist.sdc
+synth-lbist-%: $(LBIST_RTL) syn/synth.tcl syn/sta.tcl syn/lbist/alb_lbist.sdc syn/sta_check.py
 	@mkdir -p $(LBIST_SYNTH)
 	ALB_BLOCK=lbist ALB_CFG=$* ALB_LIB=$(LIB_SLOW) ALB_OUT=$(LBIST_SYNTH) \
 	  $(YOSYS) -q -l $(LBIST_SYNTH)/$*.yosys.log -c syn/synth.tcl
@@ -244,7 +244,8 @@ synth-lbist-%: $(LBIST_RTL) syn/synth.tcl syn/sta.tcl syn/lbist/alb_lbist.sdc
 	    openroad -no_init -exit syn/sta.tcl > $(LBIST_SYNTH)/$*.$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area" $(LBIST_SYNTH)/$*.stat
-	@for corner in slow fast; do echo "$* $$corner:"; grep -E "^(wns|tns|worst slack)" $(LBIST_SYNTH)/$*.$$corner.sta; done
+	python3 syn/sta_check.py --config lbist-$* \
+	  $(foreach c,slow fast,--corner $(c) $(LBIST_SYNTH)/$*.$(c).sta $(LBIST_SYNTH)/$*.$(c).log)
 
 # ---------------------------------------------------------------- layout (release, outside CI)
 # The stock OpenROAD flow takes pad to a routed layout in $(BUILD)/pnr; the figures are checked

@@ -10,7 +10,7 @@ synth: synth-mbist
 synth-mbist: $(MBIST_SYNTH_TARGETS)
 
 $(MBIST_SYNTH_TARGETS): synth-mbist-%: $(MBIST_RTL) syn/synth.tcl syn/sta.tcl \
-  syn/mbist/alb_mbist.sdc syn/mbist/sta_check.py
+  syn/mbist/alb_mbist.sdc syn/sta_check.py
 	@mkdir -p $(MBIST_SYNTH)
 	ALB_BLOCK=mbist ALB_CFG=$* ALB_LIB=$(LIB_SLOW) ALB_OUT=$(MBIST_SYNTH) \
 	  $(YOSYS) -q -l $(MBIST_SYNTH)/$*.yosys.log -c syn/synth.tcl
@@ -21,5 +21,5 @@ $(MBIST_SYNTH_TARGETS): synth-mbist-%: $(MBIST_RTL) syn/synth.tcl syn/sta.tcl \
 	    openroad -no_init -exit syn/sta.tcl > $(MBIST_SYNTH)/$*.$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area" $(MBIST_SYNTH)/$*.stat
-	python3 syn/mbist/sta_check.py --config $* \
+	python3 syn/sta_check.py --config mbist-$* --functional \
 	  $(foreach c,slow fast,--corner $(c) $(MBIST_SYNTH)/$*.$(c).sta $(MBIST_SYNTH)/$*.$(c).log)

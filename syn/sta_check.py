@@ -1,11 +1,21 @@
-# Checks the OpenROAD timing reports of one MBIST configuration: no negative setup slack at the
-# slow corner and the collars' functional path within the specification's 1.0 ns port to port.
+# Checks syn/sta.tcl's timing reports of one configuration: no STA warning or check_setup finding
+# and no negative setup slack; --functional (MBIST) adds the collars' 1.0 ns port-to-port path and
+# a timed hold path on each kind of SRAM port path.
 import argparse
 import re
 import sys
 
 FUNCTIONAL_MAX_NS = 1.0
+SRAM_HOLD_KINDS = ("system request to SRAM", "collar register to SRAM",
+                   "SRAM read data to read register", "SRAM read data to system",
+                   "collar register to system read data")
 PIN = re.compile(r"^\s+(?:\S+\s+){2,5}[v^] (\S+)/\S+ \((\S+)\)$")
+
+
+def sections(text):
+    """The report's sections, by the title on their '== ' line."""
+    parts = re.split(r"^== (.+)$", text, flags=re.M)
+    return dict(zip(parts[1::2], parts[2::2]))
 
 
 def paths(text):
@@ -37,40 +47,63 @@ def worst(text, kind):
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--config", required=True)
+parser.add_argument("--functional", action="store_true",
+                    help="check the collars' functional path and the SRAM port hold paths")
 parser.add_argument("--corner", nargs=3, action="append", metavar=("NAME", "REPORT", "LOG"),
                     required=True)
 args = parser.parse_args()
 
 failures = []
 for name, report, log in args.corner:
-    text = open(report).read()
     # An SDC object that matched nothing would leave its constraint out without an error.
     for line in open(log):
         if re.match(r"\[(WARNING|ERROR) STA-", line):
             failures.append(f"{name}: {line.strip()}")
-    found = list(paths(text))
+    found = sections(open(report).read())
+    for title in ("check_setup", "paths"):
+        if title not in found:
+            sys.exit(f"{name}: no {title} section in {report}")
+    # check_setup prints nothing when every port has its delays and every endpoint a check.
+    for line in found["check_setup"].splitlines():
+        if line.strip():
+            failures.append(f"{name}: check_setup: {line.strip()}")
+    text = found["paths"]
+    timed = list(paths(text))
     setup = worst(text, "max")
     hold = worst(text, "min")
     print(f"{args.config} {name}: worst setup slack {setup:+.2f} ns, worst hold slack {hold:+.2f} ns")
-    for group in dict.fromkeys(p["group"] for p in found):
+    if setup < 0:
+        failures.append(f"{name}: negative setup slack {setup:+.2f} ns")
+    for group in dict.fromkeys(p["group"] for p in timed):
         for kind in ("max", "min"):
-            p = min((p for p in found if p["group"] == group and p["kind"] == kind),
+            p = min((p for p in timed if p["group"] == group and p["kind"] == kind),
                     key=lambda p: p["slack"], default=None)
             if p:
                 print(f"  {group:12} {kind} slack {p['slack']:+.2f} ns, {p['levels']} levels, "
                       f"{p['start']} -> {p['end']}")
-    functional = [p for p in found if p["group"] == "functional" and p["kind"] == "max"]
+    if not args.functional:
+        continue
+    functional = [p for p in timed if p["group"] == "functional" and p["kind"] == "max"]
     if not functional:
         failures.append(f"{name}: no functional path in the report")
-        continue
-    p = max(functional, key=lambda p: p["arrival"])
-    print(f"  functional path worst {p['arrival']:.2f} ns (target {FUNCTIONAL_MAX_NS} ns), "
-          f"{p['start']} -> {p['end']}")
-    if name == "slow":
-        if setup < 0:
-            failures.append(f"slow: negative setup slack {setup:+.2f} ns")
+    else:
+        p = max(functional, key=lambda p: p["arrival"])
+        print(f"  functional path worst {p['arrival']:.2f} ns (target {FUNCTIONAL_MAX_NS} ns), "
+              f"{p['start']} -> {p['end']}")
         if p["arrival"] > FUNCTIONAL_MAX_NS:
-            failures.append(f"slow: functional path {p['arrival']:.2f} ns over {FUNCTIONAL_MAX_NS} ns")
+            failures.append(f"{name}: functional path {p['arrival']:.2f} ns over "
+                            f"{FUNCTIONAL_MAX_NS} ns")
+    sram_hold = []
+    for kind in SRAM_HOLD_KINDS:
+        held = [p for p in paths(found.get(f"SRAM port hold: {kind}", "")) if p["kind"] == "min"]
+        if not held:
+            failures.append(f"{name}: no timed hold path: {kind}")
+            continue
+        p = min(held, key=lambda p: p["slack"])
+        sram_hold.append(p["slack"])
+        print(f"  SRAM port hold {p['slack']:+.2f} ns, {kind}: {p['start']} -> {p['end']}")
+    if sram_hold:
+        print(f"  SRAM port hold worst {min(sram_hold):+.2f} ns")
 
 if "slow" not in [c[0] for c in args.corner]:
     failures.append("no slow corner report")
