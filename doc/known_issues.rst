@@ -53,6 +53,12 @@ MBIST: coverage, mutants, fault and repair      not built: ``make coverage``, ``
 campaigns                                       ``make fault`` cover the LBIST only
 MBIST: layout                                   ``make pnr`` lays out the LBIST's pad only; the
                                                 MBIST is synthesized and timed (``make synth``)
+MBIST: read-register hold before layout         ``make synth``: -0.03 ns at the fast corner on
+                                                ``m_ram<k>_rdata`` into the collar's read register
+                                                (no logic between port and D pin; the wrapper
+                                                contract lets read data change at the edge); a
+                                                layout's hold repair adds the delay, but the MBIST
+                                                is not laid out
 MBIST: DIAG and REPAIR rewrite of the same      the echo already matches before the new data
 index                                           arrives; software compares the data it reads back
                                                 with what it wrote
