@@ -147,8 +147,8 @@ Filled from the make target named beside each figure.
 | STOP strobe to IDLE | 4 clk | 8 clk | `make test`, proof in `make formal` |
 | stuck-at coverage of the 16x16 fixture, 4,096 patterns | 99.58% (12,595 of 12,648 collapsed faults; 53 undetected, listed by the test) | 92% | `make fault` |
 | 200 sampled faults injected, verdict vs kyupy | 200 of 200 agree | 198 | `make fault` |
-| mcu synthesis, sky130hd slow corner (ss 100C 1.60 V), 50 / 20 MHz | 28,993 cells, 291,140 um2, worst setup slack +2.73 ns (fast corner +3.24 ns) | no negative slack | `make synth` |
-| pad synthesis, same corner | 7,178 cells, 79,780 um2, worst setup slack +2.73 ns (fast +3.24 ns) | no negative slack | `make synth` |
+| mcu synthesis, sky130hd slow / fast corner (ss 100C 1.60 V, ff -40C 1.95 V), 50 / 20 MHz | 28,999 cells, 291,628 um2; setup +2.73 / +3.24 ns, hold +0.27 / +0.09 ns | no negative slack | `make synth` |
+| pad synthesis, same corners | 7,275 cells, 79,935 um2; setup +2.73 / +3.24 ns, hold +0.27 / +0.09 ns | no negative slack | `make synth` |
 | pad layout, OpenROAD flow, slow / fast corner (this release's RTL, shared TAP core and crossing) | 8,331 cells, 96,138 um2 (40.7% of 500 x 500 um), 8,388 of 8,388 nets routed, 0 DRC, 7 hold buffers; setup +0.554 / +2.394 ns, hold +0.481 / +0.100 ns; the routed netlist leaves reset from X with every control output known and passes an IDCODE read and a run | every net routed, 0 DRC, no negative slack | `make pnr` (flow 28.5 min on 4 cores) |
 | pad layout before and after the hold uncertainty of 0.1 ns (setup keeps 0.5 ns) | before: 10,523 cells, 117,170 um2, 2,143 hold buffers, setup +0.557 / +2.393 ns, hold +1.137 / +0.064 ns; after: 8,382 cells, 95,728 um2, 2 hold buffers, setup +0.574 / +2.401 ns, hold +0.486 / +0.100 ns (both on the RTL before the shared TAP core, every net routed, 0 DRC) | every net routed, 0 DRC, no negative slack | `make pnr` |
 | line and branch coverage of rtl/ (LBIST and common units), after 5 excluded points | 453 of 453 lines, 371 of 371 branches, 39 of 39 cover points, from the instrumented benches that `make test` runs | 90%, every cover point | `make coverage` |
@@ -163,8 +163,9 @@ Filled from the make target named beside each figure.
 | CONTROL update to the controller | 4 clk | 8 clk | `make test` |
 | STOP strobe to IDLE, every SRAM released | 4 clk | 8 clk | `make test`, proof in `make formal` |
 | collar functional path, port to port, slow corner | 0.81 ns (`s_ram0_addr` to `m_ram0_addr`, one mux) | 1.0 ns | `make synth` |
-| mcu synthesis, slow / fast corner | 14,472 cells, 228,373 um2; setup +0.19 / +0.76 ns (the functional group; clk group +1.35 ns), hold +0.27 / +0.09 ns | no negative slack | `make synth` |
-| pad synthesis, slow / fast corner | 5,377 cells, 63,691 um2; setup +0.19 / +0.76 ns (clk group +11.06 ns), hold +0.27 / +0.09 ns | no negative slack | `make synth` |
+| mcu synthesis, slow / fast corner | 14,472 cells, 228,373 um2; setup +0.19 / +0.76 ns (the functional group; clk group +1.35 / +11.90 ns), hold +0.18 / -0.03 ns | no negative slack | `make synth` |
+| pad synthesis, slow / fast corner | 5,377 cells, 63,691 um2; setup +0.19 / +0.76 ns (clk group +10.80 / +12.61 ns), hold +0.18 / -0.03 ns | no negative slack | `make synth` |
+| hold on the SRAM port paths, mcu and pad, slow / fast corner | worst +0.18 / -0.03 ns (`m_ram<k>_rdata` into the read register; known issues); system request to SRAM +0.24 / +0.04, read data to system +0.30 / +0.03, collar register to SRAM +0.93 / +0.24 ns | no negative slack (at layout) | `make synth` |
 
 **Both**
 
@@ -176,7 +177,10 @@ Filled from the make target named beside each figure.
 
 Synthesis timing is before placement: wire-load models, ideal clocks, high-fanout nets buffered by
 OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed; hold is left to the
-layout, which meets it on the LBIST's pad. The mcu layouts are not run. The fault figures are
+layout, which meets it on the LBIST's pad. `syn/sta_check.py` fails `make synth` on negative
+setup slack, an STA warning or a `check_setup` finding (a port without delays, an unconstrained
+endpoint), and on the MBIST also on a functional path over 1.0 ns or a kind of SRAM port path
+with no timed hold check; it prints hold. The mcu layouts are not run. The fault figures are
 kyupy 0.0.5's collapsed stuck-at faults of the fixture's Yosys netlist, scan-cell pins included;
 kyupy 0.0.5 has no fault collapsing, so `dv/lbist/fault/alb_faults.py` collapses by structural
 equivalence; the fixture, the kyupy model and the fault scripts are unchanged since those figures
