@@ -134,6 +134,11 @@ scenario       what the bench does
 ============== ===========================================================================
 run            CONFIG, MASK, EXPECT, RUN, poll STATUS, check every field, DIAG read-back
 stop           STOP parked in Pause-DR and released on the clk edge that lands in a phase
+               (its middle, or cycle ``stop_offset`` of it), or written once progress reads
+               ``stop_progress``; the bench finds where the strobe landed relative to the last
+               unload and COMPARE and checks the fail fields and DIAG valid bits against the
+               model's STATUS for that landing (``*_stop_*fail_ckpt``, ``*_stop_compare_*``,
+               ``*_stop_ckpt_gap*``)
 stop_done      STOP in DONE: verdict kept
 stop_idle      STOP in IDLE, then RUN on a defective chain: its own error
 clear_done     CLEAR in DONE: IDLE and NONE, diagnosis still readable
