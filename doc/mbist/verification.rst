@@ -24,9 +24,11 @@ dv/mbist/collar     ``alb_mbist_collar`` with the SRAM model and a scoreboard wr
                     the FIFO full rule, credits, first fails, the repair register; two
                     geometries, 6 seeds in Verilator, X and Z reads in Icarus
 dv/mbist/top        ``alb_mbist_mcu`` and ``alb_mbist_pad`` over JTAG with one SRAM model each
-                    and random system traffic: 41 directed cases, every fault class on every
+                    and random system traffic: 54 directed cases, every fault class on every
                     SRAM, 18 random cases run twice (sense latches carried over), 4 pad
-                    cases four-state in Icarus, the targets (``TARGET`` lines)
+                    cases four-state in Icarus, the targets (``TARGET`` lines); the idle
+                    cycles between test ops measured at each SRAM's pins against the pause
+                    lengths of the table (``*_user_pause_*``)
 dv/mbist/openram    the PDK's OpenRAM ``sky130_sram_2kbyte_1rw1r_32x512_8`` model behind a
                     contract wrapper and a collar without spares, run by ``alb_mbist`` over
                     JTAG in Icarus: March C- PASS, a stuck cell FAIL at its address, no X at
@@ -36,8 +38,9 @@ dv/mbist/regs       the register header against ``alb_mbist_defs.vh`` under each
 dv/mbist/ocd        OpenOCD over remote_bitbang running ``sw/mbist/alb_mbist.tcl`` against
                     ``alb_mbist_mcu``: PASS, planted faults read back against the model, a
                     user algorithm, log overflow, STOP mid-run, refused arguments
-dv/mbist/checkers   bound assertions on the controller (credits, no bubble, test_en only
-                    between runs, mbist_active covering test mode, the STOP bound), the
+dv/mbist/checkers   bound assertions on the controller (credits, op gaps equal to the
+                    pauses passed and no other bubble, test_en only between runs,
+                    mbist_active covering test mode across rst_n, the STOP bound), the
                     collars (mux transparency, no system request in test mode, cancel, FIFO
                     occupancy and the drop rule) and diagnosis (one pop a cycle, lowest index
                     first, no drop in log mode all); the common TAP and crossing checkers
@@ -62,7 +65,9 @@ Command scripts
 
 ``tb_alb_mbist_top`` runs a plain-text script that the test writes: register writes by name,
 raw and short scans, TRST* in Shift-DR, TCK stopped after Update-DR, waits for a state with a
-cycle watchdog, rst_n aimed at a state, STOP aimed at a state by a reference run, and reads. One
+cycle watchdog, rst_n aimed at a state (one cycle wide or more, ``*_reset_pulse_*``), STOP
+aimed at a state by a reference run or at an op-issue cycle (then the log, counts and first
+fails are checked against the model's run stopped there, ``*_stop_kept*``), and reads. One
 build per configuration serves every case.
 
 Not run or not reachable
