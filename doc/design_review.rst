@@ -6,8 +6,9 @@ and the plan to go on; the refinements this specification adds (flush pass lengt
 rules, CONFIG as the run's copy, result field, run-control rules, unit timing contracts, verdict
 rule) were reviewed the same way. The rest came up while the RTL, the benches and the proofs were
 written and run. A second review of the plan, again from the requirements and the plan alone,
-worked five more cases after the first release (V1 to V5). Every finding was worked through a
-concrete case.
+worked five more cases after the first release (V1 to V5). Defects found after the LBIST
+release and a review of their fix are D1 to D11. Every finding was worked through a concrete
+case.
 
 Severity: high = data corruption, hang, a good die reported failing or the reverse, a torn or
 repeated transfer; medium = a wrong report or lost diagnosis; low = cosmetic.
@@ -143,6 +144,52 @@ V5  high mcu has 32 chains and 16 mask windows: an X    fixed: MASK_ENTRIES 32 o
          spread over 20 chains cannot be masked         to elaborate with fewer entries than chains      ``mcu_x4_masked_all_chains`` (Icarus), both
                                                                                                          with an X on every chain; ``mcu_mask_full``
                                                                                                          (33 windows)
+=== ==== ============================================== ================================================ =============================================
+
+Defects found after the LBIST release
+-------------------------------------
+
+Found by running concrete cases against the released RTL, benches and flow. The STOP change (D1,
+D2) was then reviewed the same way, from the specifications and the change alone (D7 to D11).
+
+=== ==== ============================================== ================================================ =============================================
+id  sev  failing case                                   fix                                              covered by
+=== ==== ============================================== ================================================ =============================================
+D1  med  LBIST N = 16, k = 1, checkpoint 2 expected     the status copies fail_final, fail_ckpt and the  ``{mcu,pad}_stop_progress_fail_ckpt``,
+         wrong; STOP at progress 8, or in FLUSH_POST:   window on run_abort as on run_done               ``{mcu,pad}_stop_flush_post_fail_ckpt``;
+         ERROR ABORTED with fail_ckpt 0, window 0..0                                                     every stop case checks the fields
+D2  low  LBIST STOP strobe in COMPARE's first cycle:    a STOP drops every compare not yet decided (the  ``pad_stop_compare_first_final_wrong``,
+         the final is decided in ABORT, bound checker   checkpoint stages and the final decision clear   ``mcu_stop_compare_first_final_right``,
+         ``a_final_compared_rises_in_compare`` fires    on run_abort); the specification states the      ``*_stop_compare_second_*``,
+                                                        drop window                                      ``*_stop_ckpt_gap{0,1,3,4}``
+D3  low  MBIST one-cycle rst_n pulse in op issue: pins  the checker models the collars' test-mode flops  ``{mcu,pad}_reset_pulse_test``,
+         right, ``a_active_covers_test_mode`` fires on  with rst_n instead of ``$past(test_en)``; every  ``{mcu,pad}_reset_pulse_bg_set``
+         the stale pre-reset mask                       checker's look-back audited, no other can fire
+D4  low  MBIST USER {w0; pause 2^2; pause 2^1; ..}, or  the gap must equal the sum of the pauses passed  ``{mcu,pad}_user_pause_pair``, ``_bg_set``,
+         a pause first or last with the background      between the two ops' elements, across the        ``_faults``; the bench measures the gaps at
+         set: ``a_no_bubble`` fires on a legal gap      background boundary, from the user table         the SRAM pins against the table
+D5  med  LBIST ``make synth`` with worst slack -1.25 ns one report check for both blocks, failing on     ``make synth``: a copy of a real report with
+         or an SDC pattern that matches no port exits 0 negative setup slack, an STA warning or a        -1.25 ns and a log with an STA warning fail
+                                                        ``check_setup`` finding                          (run by hand, not committed)
+D6  med  MBIST SRAM ports had max delays only: no       0 ns input and output delays on clk (no side of  ``make synth``: hold reported on each of five
+         hold check to ``m_ram*_addr``, from            the wrapper contract promises a hold time); the  kinds of SRAM port path, the check fails on a
+         ``m_ram*_rdata`` or to ``s_ram*_rdata``; 34 +  1.0 ns port-to-port bounds ignore clock          kind with none; functional path unchanged
+         34 ports without delays                        latency, so the functional figure is unchanged   (0.81 ns)
+D7  low  LBIST STOP 1 to 3 cycles after a failing       none: a STOP ends the compares; the              ``pad_stop_ckpt_gap1``, ``mcu_stop_ckpt_gap3``
+         checkpoint's unload: the checkpoint reads      specification states that the checkpoint is
+         valid in DIAG but its compare is dropped       stored but not compared
+D8  low  LBIST STOP in COMPARE's first cycle with a     none, as D7; the specification says so           ``pad_stop_compare_first_final_wrong``
+         wrong final: final valid in DIAG, fail_final 0
+D9  low  LBIST STOP in an unload's last shift cycle:    none: the specification states it                ``pad_stop_ckpt_gap0``
+         the pattern was shifted but is not counted and
+         its checkpoint not stored
+D10 low  LBIST STOP in FLUSH_PRE after pass 0: chain    none: chain items after a STOP in a flush are    not tested (the items are not defined there)
+         items show lengths without codes, the last     not defined (specification)
+         run's items are gone
+D11 low  MBIST STOP: in ABORT's first cycle the drain   none: the specification says the log, counts     ``*_stop_kept*`` check the log, counts and
+         still logs one record and a read at the        and first fails keep what they held at the end   first fails after a STOP with nothing in
+         compare is counted, its record then discarded  of ABORT's first cycle, without log_ovf          flight; the first ABORT cycle itself is not
+                                                                                                         tested
 === ==== ============================================== ================================================ =============================================
 
 MBIST architecture review
