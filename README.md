@@ -149,7 +149,7 @@ Filled from the make target named beside each figure.
 | 200 sampled faults injected, verdict vs kyupy | 200 of 200 agree | 198 | `make fault` |
 | mcu synthesis, sky130hd slow / fast corner (ss 100C 1.60 V, ff -40C 1.95 V), 50 / 20 MHz | 28,999 cells, 291,628 um2; setup +2.73 / +3.24 ns, hold +0.27 / +0.09 ns | no negative slack | `make synth` |
 | pad synthesis, same corners | 7,275 cells, 79,935 um2; setup +2.73 / +3.24 ns, hold +0.27 / +0.09 ns | no negative slack | `make synth` |
-| pad layout, OpenROAD flow, slow / fast corner (this release's RTL, shared TAP core and crossing) | 8,331 cells, 96,138 um2 (40.7% of 500 x 500 um), 8,388 of 8,388 nets routed, 0 DRC, 7 hold buffers; setup +0.554 / +2.394 ns, hold +0.481 / +0.100 ns; the routed netlist leaves reset from X with every control output known and passes an IDCODE read and a run | every net routed, 0 DRC, no negative slack | `make pnr` (flow 28.5 min on 4 cores) |
+| pad layout, OpenROAD flow, slow / fast corner (this release's RTL) | 8,334 cells, 95,346 um2 (40.4% utilisation), 8,396 of 8,396 nets routed, 0 DRC, 1 hold buffer; setup +0.576 / +2.400 ns, hold +0.543 / +0.093 ns; the routed netlist leaves reset from X with every control output known and passes an IDCODE read and a run | every net routed, 0 DRC, no negative slack | `make pnr` (flow 34.4 min on 4 cores) |
 | pad layout before and after the hold uncertainty of 0.1 ns (setup keeps 0.5 ns) | before: 10,523 cells, 117,170 um2, 2,143 hold buffers, setup +0.557 / +2.393 ns, hold +1.137 / +0.064 ns; after: 8,382 cells, 95,728 um2, 2 hold buffers, setup +0.574 / +2.401 ns, hold +0.486 / +0.100 ns (both on the RTL before the shared TAP core, every net routed, 0 DRC) | every net routed, 0 DRC, no negative slack | `make pnr` |
 | line and branch coverage of rtl/ (LBIST and common units), after 5 excluded points | 453 of 453 lines, 371 of 371 branches, 39 of 39 cover points, from the instrumented benches that `make test` runs | 90%, every cover point | `make coverage` |
 | planted one-line faults (deliberate test bugs, on copies) | 28 of 30 killed, 2 waived with reasons, 0 survived (541 s) | 30, at most 2 waived | `make mutants` |
@@ -188,6 +188,10 @@ were printed.
 
 ## Releases
 
+- **LBIST 1.0.1**, 2026-12-19: a STOP keeps the failing checkpoint, window and fail_final that
+  the compares decided before it and drops the rest; `make synth` fails on timing. For it:
+  `.ci/run` in a fresh clone, `make synth` of every configuration and `make pnr` of the LBIST's
+  pad on this release's RTL, `make demo`.
 - **LBIST 1.0**, 2026-12-19. For it: `.ci/run` in a fresh clone (lint, elab, test, formal,
   fault, coverage, mutants of both blocks' CI parts), `make synth` of every configuration and
   `make pnr` of the LBIST's pad on this release's RTL, `make demo`.
