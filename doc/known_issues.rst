@@ -59,6 +59,15 @@ MBIST: read-register hold before layout         ``make synth``: -0.03 ns at the 
                                                 contract lets read data change at the edge); a
                                                 layout's hold repair adds the delay, but the MBIST
                                                 is not laid out
+MBIST: the log in ABORT's first cycle           the specification's rule (one more record drained,
+                                                a read at the compare counted) is read from the RTL
+                                                and not tested; the STOP cases check the log with
+                                                nothing in flight
+Crossing proof across a clk reset               ``alb_xing`` props: a request that a clk reset
+                                                adopts stays pending, so "delivered once" is not
+                                                proved across a clk reset (it can hide a fault, not
+                                                fail falsely); the xing bench's clk-reset cases
+                                                check it in simulation
 MBIST: DIAG and REPAIR rewrite of the same      the echo already matches before the new data
 index                                           arrives; software compares the data it reads back
                                                 with what it wrote
