@@ -116,8 +116,8 @@ c_capture_d0 .. d3        launch and capture pulse pair of each domain         e
 DROPPED_BUSY is not reachable over the pins at the specified clocks (the busy window is shorter
 than an update); the tap bench reaches it (``c_update_dr_while_busy``).
 
-Measured by ``make coverage`` in the release's ``.ci/run``: lines 446 of 446 (100 %), branches
-367 of 367 (100 %) after the 5 excluded points, all 39 cover points hit; 170 tests. The
+Measured by ``make coverage`` in the release's ``.ci/run``: lines 452 of 452 (100 %), branches
+370 of 370 (100 %) after the 5 excluded points, all 39 cover points hit; 206 simulations. The
 undefined DIAG items (class 3, a checkpoint j >= CKPT_DEPTH, a chain c >= NUM_CHAINS) are read
 by every top case.
 

@@ -151,8 +151,8 @@ Filled from the make target named beside each figure.
 | pad synthesis, same corners | 7,275 cells, 79,935 um2; setup +2.73 / +3.24 ns, hold +0.27 / +0.09 ns | no negative slack | `make synth` |
 | pad layout, OpenROAD flow, slow / fast corner (this release's RTL) | 8,334 cells, 95,346 um2 (40.4% utilisation), 8,396 of 8,396 nets routed, 0 DRC, 1 hold buffer; setup +0.576 / +2.400 ns, hold +0.543 / +0.093 ns; the routed netlist leaves reset from X with every control output known and passes an IDCODE read and a run | every net routed, 0 DRC, no negative slack | `make pnr` (flow 34.4 min on 4 cores) |
 | pad layout before and after the hold uncertainty of 0.1 ns (setup keeps 0.5 ns) | before: 10,523 cells, 117,170 um2, 2,143 hold buffers, setup +0.557 / +2.393 ns, hold +1.137 / +0.064 ns; after: 8,382 cells, 95,728 um2, 2 hold buffers, setup +0.574 / +2.401 ns, hold +0.486 / +0.100 ns (both on the RTL before the shared TAP core, every net routed, 0 DRC) | every net routed, 0 DRC, no negative slack | `make pnr` |
-| line and branch coverage of rtl/ (LBIST and common units), after 5 excluded points | 453 of 453 lines, 371 of 371 branches, 39 of 39 cover points, from the instrumented benches that `make test` runs | 90%, every cover point | `make coverage` |
-| planted one-line faults (deliberate test bugs, on copies) | 28 of 30 killed, 2 waived with reasons, 0 survived (541 s) | 30, at most 2 waived | `make mutants` |
+| line and branch coverage of rtl/ (LBIST and common units), after 5 excluded points | 452 of 452 lines, 370 of 370 branches, 39 of 39 cover points, from the instrumented benches that `make test` runs | 90%, every cover point | `make coverage` |
+| planted one-line faults (deliberate test bugs, on copies) | 28 of 30 killed, 2 waived with reasons, 0 survived (519 s) | 30, at most 2 waived | `make mutants` |
 
 **Memory BIST**
 
@@ -160,7 +160,7 @@ Filled from the make target named beside each figure.
 |---|---|---|---|
 | March C- over mcu's four SRAMs, one background, RUN strobe to DONE | 40,973 cycles | 10 x 4096 + 64 = 41,024 | `make test` (`TARGET` lines, `test_targets`) |
 | March C-, mcu, background set (7) | 286,733 cycles | 7 x 10 x 4096 + 64 = 286,784 | `make test` |
-| CONTROL update to the controller | 4 clk | 8 clk | `make test` |
+| CONTROL update to the controller | 5 clk worst over the top cases | 8 clk | `make test` |
 | STOP strobe to IDLE, every SRAM released | 4 clk | 8 clk | `make test`, proof in `make formal` |
 | collar functional path, port to port, slow corner | 0.81 ns (`s_ram0_addr` to `m_ram0_addr`, one mux) | 1.0 ns | `make synth` |
 | mcu synthesis, slow / fast corner | 14,472 cells, 228,373 um2; setup +0.19 / +0.76 ns (the functional group; clk group +1.35 / +11.90 ns), hold +0.18 / -0.03 ns | no negative slack | `make synth` |
@@ -171,9 +171,9 @@ Filled from the make target named beside each figure.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| tests | 722 passed: LBIST and common units 331, MBIST 391; `make fault` 6 passed | | `make test`, `make fault` |
+| tests | 757 passed: LBIST and common units 351, MBIST 406; `make fault` 6 passed | | `make test`, `make fault` |
 | proofs: TAP core (any register map) and reset, crossing bundle and status copy (real and late-resolving synchronizer) at LBIST pad, MBIST pad and mcu widths; LBIST SE in capture and abort bound; MBIST abort bound | 35 of 35 tasks pass | | `make formal` |
-| `make check` in a fresh clone, 8 cores, empty HOME, nothing beside it (`.ci/run`) | 730 s (12.2 min) for both blocks, one parallel make run; the LBIST's part was 29 minutes before this release | half an hour; the LBIST's part at most 20 minutes | `.ci/run` |
+| `make check` in a fresh clone, 8 cores, empty HOME, nothing beside it (`.ci/run`) | 706 s (11.8 min) for both blocks, one parallel make run | half an hour; the LBIST's part at most 20 minutes | `.ci/run` |
 
 Synthesis timing is before placement: wire-load models, ideal clocks, high-fanout nets buffered by
 OpenROAD's `repair_design`, and the unbuffered `rst_n` tree not timed; hold is left to the
